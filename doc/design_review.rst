@@ -1,0 +1,112 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who saw only the requirements and the plan,
+and a second set of cases was worked later against the plan. Each row gives a failing case that held
+for the plan, its fix and the test or check that covers it. Test names are those of
+``dv/tests/top_tests.txt`` and of the unit testbenches under ``dv/unit``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Route and residual kept per VC are overwritten by the next head. A tree snoop waiting for East
+       is duplicated to some nodes and lost to others when a second snoop arrives behind it, and a
+       line RSP's body loses its route.
+     - serious
+     - Each buffer entry keeps its lookahead set and epoch, the residual is the front entry's set,
+       and a VC keeps its packet's port for body flits.
+     - ``blocked_branch``, ``rsp_queue``, router unit test, checker on empty residuals
+   * - 2
+     - Phase-1 and phase-2 copies keep the whole source mask, so the worked example under QUAD gives
+       40 deliveries instead of 10. Serial copies have the same gap.
+     - serious
+     - The planner cuts the mask per partition, and serial copies carry one-hot masks.
+     - worked example in every mode, planner unit test, NI checker on phase-2 and serial masks
+   * - 3
+     - The recycle queue has two writers (the planner's own copy and phase-1 ejection) and one
+       credit loop, so both can take the last slot.
+     - serious
+     - The own-partition copy goes through the router Local to Local, and the SNP phase-1 ejection
+       buffer has its own credits.
+     - contact-and-busy-source test with a full recycle queue, NI checker on queue overflow
+   * - 4
+     - Credits return at most one per cycle while the NI frees slots independently, so credits are
+       dropped and a class starves.
+     - serious
+     - One credit pulse wire per VC.
+     - ``idle_credit``, input unit checker (one pulse per pop)
+   * - 5
+     - Route tables reset to zero, so a send in the first cycle after reset goes to Local.
+     - serious
+     - The tables reset to the reset configuration's values.
+     - ``reset_first_cycle``
+   * - 6
+     - At 2x2x2 the fixed coordinate fields disagree with the node ID, both partition geometries
+       collapse to one partition, and an elevator outside the mesh passes the GO check.
+     - serious
+     - Coordinate fields follow the mesh parameters, partitions split at X/2 and Y/2, and an
+       elevator outside the mesh answers PSLVERR.
+     - 2x2x2 ``smoke``, controller unit test, planner unit test at 2x2x2
+   * - 7
+     - The 48-cycle broadcast fails under legal maps with distant elevators (64 cycles with every
+       column riding column 15 under ONE).
+     - serious
+     - The target applies to the reset map and to maps whose elevators are next to their columns.
+       Other maps report their figure.
+     - ``broadcast``
+   * - 8
+     - No area budget. A flat synthesis of the full mesh (about 3.2M cells) is likely to fail.
+     - serious
+     - Synthesis works one router variant at a time.
+     - ``make synth-router``
+   * - 9
+     - A line RSP can be presented only when its tail arrives, so ``4H + 4`` cannot hold for it.
+     - minor
+     - The target covers single-flit messages. A line RSP takes ``4H + 8``.
+     - ``latency_pairs``
+   * - 10
+     - The branch AND would zero data bits of RSP body flits.
+     - minor
+     - Branch masks and lookahead sets apply to head flits only.
+     - ``line_multihop``
+   * - 11
+     - The drain invariant counts messages sitting in receive sinks, which are delivered.
+     - minor
+     - Superseded by row 14. The flag covers the routers, the injection paths and every ejection
+       buffer.
+     - top-level drain checker
+   * - 12
+     - A stalled receive port holds an epoch change forever, and a stale DONE can satisfy a
+       firmware poll.
+     - minor
+     - DONE clears when GO is accepted. EPOCH_STATUS shows the drain state and firmware applies
+       its own time-out.
+     - controller unit test (poll after back-to-back GOs)
+   * - 13
+     - Same-cycle meetings on one register have no stated outcome.
+     - minor
+     - doc/interface.rst states each outcome.
+     - controller unit test
+   * - 14
+     - In column-partition mode node 22 holds its SNP receive ready low while snoops A and B sit in
+       its phase-2 ejection buffer. TREE and GO follow. A flag that covers only the phase-1 ejection
+       buffer gives two clean sweeps, a new-epoch snoop C overtakes A or B, and the drain invariant
+       is broken while old-epoch messages exist.
+     - serious
+     - Every ejection buffer counts in the drain flag and in the drain checker, and the
+       specification says that a stalled receive port holds the change in DRAIN.
+     - top-level drain checker, drain model
+   * - 15
+     - A retired vertical link keeps feeding the routers of its column. A glitch with RSP, head and no
+       tail takes an output VC forever, and a false snoop delivers a bogus invalidation.
+     - serious
+     - While a map retires a column, its routers ignore valid and credits on the Up and Down ports
+       and hold those credit counters full.
+     - router unit test with random values on retired links, top-level checker

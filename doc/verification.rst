@@ -1,0 +1,105 @@
+Bornite-NoC verification plan
+=============================
+
+The block is verified at the top level against a transaction-level reference model, and the
+hardest units have testbenches of their own. The model (``dv/model/bn_ref_pkg.sv``) and the
+top-level tests are written from doc/interface.rst without reference to the RTL. Bound checkers in
+``rtl/checkers`` hold the invariants and run in every simulation.
+
+Testbench
+---------
+
+``tb_top`` instantiates ``bn_noc`` with one agent bus-functional model per node and an APB master.
+Each agent sends every class with random gaps and holds its receive readies by one of three modes
+(always ready, random with a given probability, held low). A scoreboard built on the model checks
+that every masked node gets exactly one copy and no other node any, the payload of every message,
+REQ and RSP order per source and destination, and SNP order per source and destination for sends
+made in TREE mode. A cycle watchdog ends every test. Tests are selected with ``+TEST`` and seeded
+with ``+SEED``, and ``dv/tests/top_tests.txt`` lists the runs of ``make test``.
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - testbench
+     - what it checks
+   * - allocator
+     - ``dv/unit/alloc``
+     - legality of every grant against an independent model, exact grants where the round-robin
+       state is known, fan-out, blocked branches, RSP output VC holding, fairness bounds
+   * - multicast planner
+     - ``dv/unit/planner``
+     - contacts and shares against an independent implementation, every tie rule, all geometries
+       at 4x4x4 and 2x2x2, one multicast per cycle
+   * - input unit
+     - ``dv/unit/input_unit``
+     - FIFO order per VC, residual clearing and pop, body flits following their head, credits
+   * - router
+     - ``dv/unit/router``
+     - four-cycle hop, branch masks and lookahead sets, line RSP bodies, blocked branches, retired
+       vertical links fed with random values
+   * - controller
+     - ``dv/unit/reconf``
+     - register map, error responses, GO check, change sequence, same-cycle outcomes
+   * - reference model
+     - ``dv/unit/model``
+     - hand-computed routes, contacts, counts and scoreboard errors
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``smoke``
+     - a few messages of each class, at 4x4x4 and 2x2x2
+   * - ``latency_pairs``
+     - every source and destination pair, self included, for REQ and single-flit RSP at zero load:
+       exactly ``4H + 4``; line RSPs ``4H + 8`` with their payload
+   * - ``broadcast``
+     - a 64-destination tree broadcast from every source at zero load: within 48 cycles
+   * - ``throughput``
+     - uniform random single-flit unicast, REQ and RSP in equal shares, agents always ready:
+       at least 0.30 accepted flits per node per cycle
+   * - ``random_mixed``
+     - all classes, multicasts of 1 to 64 destinations, line RSPs, random gaps and backpressure,
+       several seeds
+   * - ``self_mask``, ``stalled_bcast``
+     - source in its own mask; a broadcast meeting one receive port held low for 1,000 cycles
+   * - ``blocked_branch``, ``rsp_queue``, ``line_multihop``
+     - multicasts queued behind a blocked branch; two line RSPs queued in one VC; line payloads on
+       the longest routes
+   * - ``idle_credit``
+     - a second traffic burst after idle reaches the same rate, so every credit came back
+   * - ``reset_first_cycle``, ``reset_mid``
+     - a send and an APB access in the first cycle after reset; reset in mid-traffic, then new
+       traffic
+   * - ``apb_errors``
+     - reset values and every error response of the register map
+
+Cover points
+------------
+
+The tests must reach each of these, and the coverage run reports them:
+
+* every class sent and received at every node, line RSPs on every output direction,
+* every multicast mode and every partition geometry, each with traffic in flight during a change,
+* a planner tier tie broken by distance and by the lower tier, and a contact distance tie,
+* a VC buffer full, a recycle queue full, an ejection buffer full,
+* a multicast granted to several outputs in one cycle, and a residual cleared over several cycles,
+* a GO in every change state (rejected), a shadow write during a change, a rejected GO check,
+* reset asserted with traffic in every router stage.
+
+Invariants
+----------
+
+The bound checkers assert that the branch masks of a flit partition its routing mask, that a
+phase-2 mask lies inside its contact's partition, that serial copies are one-hot, that every head
+flit is routed by the bank of its own epoch, that nothing arrives on a VC without a buffer or on a
+retired vertical link, that credit counters stay within their depth, that the switch is never
+broadcast while any tile holds a flit, and the FIFO and handshake rules.
