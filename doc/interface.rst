@@ -203,9 +203,12 @@ The active mode decides how a snoop travels. Delivery is the same in every mode.
 the order promise, the latency and the links the copies use.
 
 TREE
-    One flit carries the whole mask. Each router forwards it once on every output port that lies on
-    the route to some destination in the mask (the union of the routes of the section above), and
-    each destination's Local port once.
+    One flit carries the whole mask. A copy that reaches a router with mask ``M`` leaves it once on
+    every output port through which the route of some destination in ``M`` continues, carrying the
+    part of ``M`` that routes through that port (its branch mask). The branch on the Local port is
+    delivered. Under the reset map the copies form the union of the routes. Under other maps two
+    branches that parted at one router can meet again at a later one, and they then travel as
+    separate flits.
 
 SERIAL
     The source sends one single-destination copy per mask bit, lowest node ID first, each routed as a
@@ -232,8 +235,9 @@ COLUMN_PARTITION
     the source's, so 45 is the contact of {9, 12}; partition 3 holds {63}, the contact.
 
 Link-traversal counters (below) count one per flit per router output port used, so the modes can be
-told apart at the counters. A phase-1 copy counts on the Local output of its contact, and a phase-2
-copy counts on the Local output of each destination in its share.
+told apart at the counters. A phase-1 copy counts on the Local output of its contact, including the
+copy that a source sends to itself, and a phase-2 copy counts on the Local output of each
+destination in its share.
 
 Configuration registers
 -----------------------
@@ -326,7 +330,9 @@ the end of every change, and cleared by an accepted GO. CFG_ERR is set by a reje
 by an accepted one. EPOCH is the running epoch bit and COUNT the number of completed changes,
 modulo 2^16.
 
-ERR_STATUS.NODE holds the node that logged the first error while both error bits were zero, and
+An error is logged in ERR_STATUS within 8 cycles of the send's acceptance, with the same delay
+for every node, so sends accepted in one cycle log in one cycle. ERR_STATUS.NODE holds the node
+that logged the first error while both error bits were zero, and
 reads zero while both bits are zero. Writing 1 to bit 0 or 1 clears it. Writes to other bits of
 ERR_STATUS are ignored.
 
