@@ -1,0 +1,2 @@
+dv/model/bn_ref_pkg.sv
+dv/unit/model/tb_model.sv
