@@ -1,0 +1,83 @@
+module bn_fifo (
+    clk,
+    rst_n,
+    ff_push,
+    ff_din,
+    ff_pop,
+    ff_dout,
+    ff_valid,
+    ff_full,
+    ff_count
+);
+
+  parameter WIDTH = 8;
+  parameter DEPTH = 4;
+  parameter CNT_W = 3;
+
+  localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam integer FULL_COUNT = DEPTH;
+  localparam [PTR_W-1:0] PTR_LAST = LAST_INDEX[PTR_W-1:0];
+  localparam [PTR_W-1:0] PTR_FIRST = 0;
+  localparam [CNT_W-1:0] CNT_FULL = FULL_COUNT[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_ONE = 1;
+  localparam [CNT_W-1:0] CNT_ZERO = 0;
+
+  input clk;
+  input rst_n;
+  input ff_push;
+  input [WIDTH-1:0] ff_din;
+  input ff_pop;
+  output [WIDTH-1:0] ff_dout;
+  output ff_valid;
+  output ff_full;
+  output [CNT_W-1:0] ff_count;
+
+  reg [WIDTH-1:0] ff_mem_q[0:DEPTH-1];
+  reg [PTR_W-1:0] ff_wr_ptr_q;
+  reg [PTR_W-1:0] ff_rd_ptr_q;
+  reg [CNT_W-1:0] ff_count_q;
+
+  wire ff_wr_en;
+  wire ff_rd_en;
+
+  assign ff_valid = (ff_count_q != CNT_ZERO);
+  assign ff_full  = (ff_count_q == CNT_FULL);
+  assign ff_count = ff_count_q;
+  assign ff_dout  = ff_mem_q[ff_rd_ptr_q];
+
+  // an illegal push or pop is dropped so that the stored entries stay intact
+  assign ff_wr_en = ff_push & (~ff_full | ff_pop);
+  assign ff_rd_en = ff_pop & ff_valid;
+
+  // pointers and count
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ff_wr_ptr_q <= PTR_FIRST;
+      ff_rd_ptr_q <= PTR_FIRST;
+      ff_count_q  <= CNT_ZERO;
+    end else begin
+      if (ff_wr_en) begin
+        ff_wr_ptr_q <= (ff_wr_ptr_q == PTR_LAST) ? PTR_FIRST : ff_wr_ptr_q + 1'b1;
+      end
+
+      if (ff_rd_en) begin
+        ff_rd_ptr_q <= (ff_rd_ptr_q == PTR_LAST) ? PTR_FIRST : ff_rd_ptr_q + 1'b1;
+      end
+
+      if (ff_wr_en & ~ff_rd_en) begin
+        ff_count_q <= ff_count_q + CNT_ONE;
+      end else if (ff_rd_en & ~ff_wr_en) begin
+        ff_count_q <= ff_count_q - CNT_ONE;
+      end
+    end
+  end
+
+  // storage
+  always @(posedge clk) begin
+    if (ff_wr_en) begin
+      ff_mem_q[ff_wr_ptr_q] <= ff_din;
+    end
+  end
+
+endmodule
