@@ -389,23 +389,23 @@ package bn_ref_pkg;
       $error("link model: route %0d to %0d does not end", s, d);
     endfunction
 
-    // union of the routes from root, one flit per port used
+    // every branch mask counts once on each port it leaves, also where branches meet again
     function void add_tree(cfg_t c, int root, bit [63:0] mask);
-      bit used[64][7];
-      int at;
-      int p;
-      foreach (used[n, q]) used[n][q] = 1'b0;
-      for (int d = 0; d < num_nodes(c); d++) begin
-        if (!mask[d]) continue;
-        at = root;
-        for (int step = 0; step <= MAX_NODES; step++) begin
-          p = out_port(c, at, d);
-          used[at][p] = 1'b1;
-          if (p == PORT_LOCAL) break;
-          at = neighbor(c, at, p);
-        end
+      add_branch(c, root, mask, 0);
+    endfunction
+
+    function void add_branch(cfg_t c, int at, bit [63:0] mask, int depth);
+      bit [63:0] branch;
+      if (depth > MAX_NODES) begin
+        $error("link model: tree from router %0d does not end", at);
+        return;
       end
-      foreach (used[n, q]) if (used[n][q]) bump(n, q, 1);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        branch = branch_mask(c, at, mask, p);
+        if (branch == '0) continue;
+        bump(at, p, 1);
+        if (p != PORT_LOCAL) add_branch(c, neighbor(c, at, p), branch, depth + 1);
+      end
     endfunction
 
     function void add(cfg_t c, int cls, int src, bit [63:0] mask, int dst, bit line);

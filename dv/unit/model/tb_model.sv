@@ -320,6 +320,50 @@ module tb_model;
     check_int(int'(links.total()), 15, "2x2x2 tree broadcast total");
     check_int(sum_port(links, PORT_LOCAL), 8, "2x2x2 tree broadcast Locals");
 
+    // branches that part and meet again under a remapped map
+    c = reset_cfg(4, 4, 4);
+    c.part = PART_ONE;
+    c.elev[7] = 4;
+    c.elev[6] = 5;
+    check(cfg_valid(c), "ONE with ELEV[7]=4, ELEV[6]=5 passes the check");
+    links.clear();
+    links.add(c, CLS_SNP, 0, mask_of('{22, 23}), 0, 1'b0);
+    check_int(int'(links.total()), 11, "remapped TREE 0->{22,23} total");
+    check_int(links.cnt[21][PORT_EAST], 2, "remapped TREE 21 East carries both branches");
+    check_int(links.cnt[22][PORT_EAST], 1, "remapped TREE 22 East");
+    check_int(links.cnt[0][PORT_EAST], 1, "remapped TREE 0 East");
+    check_int(links.cnt[0][PORT_NORTH], 1, "remapped TREE 0 North");
+    check_int(links.cnt[5][PORT_UP] + links.cnt[4][PORT_UP], 2, "remapped TREE Up links");
+
+    c.mode = MODE_CP;
+    links.clear();
+    links.add(c, CLS_SNP, 0, mask_of('{22, 23}), 0, 1'b0);
+    check_int(int'(links.total()), 12, "remapped CP self contact total");
+    check_int(links.cnt[0][PORT_LOCAL], 1, "remapped CP self contact Local");
+    check_int(links.cnt[21][PORT_EAST], 2, "remapped CP 21 East");
+
+    // phase-2 tree of a distant contact, parting at 2 and meeting at 22
+    c = reset_cfg(4, 4, 4);
+    c.mode = MODE_CP;
+    c.part = PART_HALF;
+    c.elev[10] = 6;
+    c.elev[14] = 2;
+    check(cfg_valid(c), "HALF with ELEV[10]=6, ELEV[14]=2 passes the check");
+    check_plan(c, 0, mask_of('{3, 15, 26, 30}), '{3}, '{mask_of('{3, 15, 26, 30})},
+               "remapped HALF contact");
+    links.clear();
+    links.add(c, CLS_SNP, 0, mask_of('{3, 15, 26, 30}), 0, 1'b0);
+    check_int(int'(links.total()), 19, "remapped CP phase-2 total");
+    check_int(links.cnt[22][PORT_NORTH], 2, "remapped CP 22 North carries both branches");
+    check_int(links.cnt[26][PORT_NORTH], 1, "remapped CP 26 North");
+    check_int(links.cnt[3][PORT_LOCAL], 2, "remapped CP contact Local");
+    check_int(links.cnt[2][PORT_NORTH] + links.cnt[2][PORT_UP], 2, "remapped CP parting at 2");
+    check_int(links.cnt[6][PORT_UP], 1, "remapped CP 6 Up");
+    c.mode = MODE_TREE;
+    links.clear();
+    links.add(c, CLS_SNP, 3, mask_of('{3, 15, 26, 30}), 0, 1'b0);
+    check_int(int'(links.total()), 15, "remapped TREE from 3 total");
+
     // saturation
     links.clear();
     links.cnt[4][PORT_LOCAL] = 32'hFFFF_FFFE;
