@@ -389,7 +389,8 @@ this is the only reset.
 
 ``rst_n`` is asserted asynchronously and its release is synchronized. Let E1 and E2 be the first
 two rising edges of ``clk`` at which ``rst_n`` is high. Every send ready, every receive valid and
-``pready`` are low while ``rst_n`` is low and until E2. From the cycle after E2 the block runs, so a
+``pready`` are low from the falling edge of ``rst_n`` (at power-on, from the first rising edge of
+``clk`` with ``rst_n`` low) until E2. From the cycle after E2 the block runs, so a
 send offered in that cycle is accepted at the next edge, and an APB setup phase in that cycle is
 served.
 
