@@ -1,0 +1,57 @@
+BUILD ?= build/make
+ROUTER_NODE ?= 21
+JOBS ?= 2
+
+MESH_4x4x4 := -GMESH_X=4 -GMESH_Y=4 -GMESH_Z=4
+MESH_2x2x2 := -GMESH_X=2 -GMESH_Y=2 -GMESH_Z=2
+SLANG_MESH_4x4x4 := -G MESH_X=4 -G MESH_Y=4 -G MESH_Z=4
+SLANG_MESH_2x2x2 := -G MESH_X=2 -G MESH_Y=2 -G MESH_Z=2
+
+VERILATOR_LINT := verilator --lint-only -Wall rtl/lint/verilator.vlt
+SLANG := slang -q
+
+# slow-corner standard cells of the ASAP7 PDK
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIB_NAMES := \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120 \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120 \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120 \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123
+SLOW_LIB_FILES := $(SLOW_LIB_NAMES:%=$(BUILD)/lib/%.lib)
+DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+include tools/flow.mk
+
+.PHONY: lint lint-mesh test elab synth-router model check-tools
+
+# Verilator takes about a minute on the whole 2x2x2 mesh but needs many minutes and gigabytes at
+# 4x4x4, where every tile is its own parameter set, so CI lints one interior and one corner tile at
+# that size and leaves the whole mesh to lint-mesh.
+lint:
+	$(VERILATOR_LINT) --top-module bn_noc $(MESH_2x2x2) -f rtl/bn_noc.f
+	$(VERILATOR_LINT) --top-module bn_tile $(MESH_4x4x4) -GNODE_ID=$(ROUTER_NODE) -f rtl/bn_noc.f
+	$(VERILATOR_LINT) --top-module bn_tile $(MESH_4x4x4) -GNODE_ID=0 -f rtl/bn_noc.f
+	$(VERILATOR_LINT) --top-module bn_router -GNODE_ID=$(ROUTER_NODE) -f rtl/router/router.f
+	$(SLANG) --top bn_noc $(SLANG_MESH_4x4x4) -f rtl/bn_noc.f -f rtl/checkers.f
+	$(SLANG) --top bn_noc $(SLANG_MESH_2x2x2) -f rtl/bn_noc.f -f rtl/checkers.f
+	$(SLANG) --top bn_router -G NODE_ID=$(ROUTER_NODE) -f rtl/router/router.f
+
+lint-mesh:
+	$(VERILATOR_LINT) --top-module bn_noc $(MESH_4x4x4) -f rtl/bn_noc.f
+
+test:
+	SIM=$(SIM) SIM_CACHE=$(BUILD)/sim_cache JOBS=$(JOBS) bash dv/run_tests.sh $(BUILD)/test
+
+elab: elab-4x4x4 elab-2x2x2
+
+synth-router: synth-router-run
+
+$(BUILD)/lib/%.lib:
+	@mkdir -p $(@D)
+	@if [ -f $(ASAP7_LIB_DIR)/$*.lib.gz ]; then gzip -dc $(ASAP7_LIB_DIR)/$*.lib.gz > $@; \
+	else cp $(ASAP7_LIB_DIR)/$*.lib $@; fi
+
+model:
+	if [ -x model/run.sh ]; then model/run.sh; else $(MAKE) -C model; fi

@@ -1,0 +1,104 @@
+#!/usr/bin/env bash
+# usage: dv/run_tests.sh OUT_DIR
+# SIM is the simulator command: $SIM FILELIST TOP SEED [WORDS...]. JOBS runs tests side by side.
+set -uo pipefail
+
+out_dir=$1
+jobs_max=${JOBS:-1}
+timeout_s=${TEST_TIMEOUT:-600}
+unit_seed=${UNIT_SEED:-1}
+top_list=dv/tests/top_tests.txt
+known_list=dv/tests/known_failures.txt
+mkdir -p "$out_dir"
+
+names=()
+commands=()
+
+# unit testbenches: one file list per top module
+for file_list in dv/unit/*/tb_*.f; do
+  [[ -e "$file_list" ]] || continue
+  top=$(basename "$file_list" .f)
+  unit=$(basename "$(dirname "$file_list")")
+  dut=""
+  if [[ -n "$(find rtl -name "bn_${unit}.v" -print -quit)" ]]; then
+    dut=bn_${unit}
+  fi
+  names+=("unit/${top#tb_}")
+  commands+=("SIM_DUT=$dut $SIM $file_list $top $unit_seed")
+done
+
+# top-level tests: name seed [plusargs]
+if [[ -f "$top_list" ]]; then
+  printf '%s\n' "-f rtl/bn_noc.f" "-f rtl/checkers.f" "-f dv/tb/tb.f" > "$out_dir/top.f"
+  while read -r name seed extra; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    names+=("$name.$seed")
+    commands+=("SIM_DUT=bn_noc $SIM $out_dir/top.f tb_top $seed +TEST=$name +SEED=$seed $extra")
+  done < "$top_list"
+else
+  echo "note: $top_list is missing, no top-level tests"
+fi
+
+# a known failure is listed by test name, or by name.seed for one seed alone
+is_known() {
+  [[ -f "$known_list" ]] || return 1
+  grep -q -e "^$1[[:space:]]" -e "^${1%.*}[[:space:]]" "$known_list"
+}
+
+run_one() {
+  local index=$1
+  local name=${names[$index]}
+  local log="$out_dir/${name//\//_}.log"
+  local start=$SECONDS
+  local status=PASS
+
+  echo "${commands[$index]}" > "$log"
+  if ! timeout "$timeout_s" bash -c "${commands[$index]}" >> "$log" 2>&1; then
+    status=FAIL
+  fi
+
+  # a testbench that counts its checks must report no failure
+  local summary
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+  if [[ -n "$summary" && ! "$summary" =~ ' 0 failed' ]]; then
+    status=FAIL
+  fi
+  echo "$status $((SECONDS - start))" > "$out_dir/${name//\//_}.result"
+}
+
+for index in "${!names[@]}"; do
+  while (($(jobs -rp | wc -l) >= jobs_max)); do
+    wait -n
+  done
+  run_one "$index" &
+done
+wait
+
+passed=0
+failed=0
+known=0
+for index in "${!names[@]}"; do
+  name=${names[$index]}
+  status=FAIL
+  seconds=0
+  read -r status seconds < "$out_dir/${name//\//_}.result" 2>/dev/null
+  if is_known "$name"; then
+    if [[ "$status" == PASS ]]; then
+      echo "PASS  $name (${seconds} s, listed as a known failure)"
+      passed=$((passed + 1))
+    else
+      echo "KNOWN $name (${seconds} s)"
+      known=$((known + 1))
+    fi
+  elif [[ "$status" == PASS ]]; then
+    echo "PASS  $name (${seconds} s)"
+    passed=$((passed + 1))
+  else
+    echo "FAIL  $name (${seconds} s, log $out_dir/${name//\//_}.log)"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$known known failures"
+echo "$passed passed, $failed failed"
+((failed == 0))
