@@ -28,14 +28,15 @@ for the plan, its fix and the test or check that covers it. Test names are those
        40 deliveries instead of 10. Serial copies have the same gap.
      - serious
      - The planner cuts the mask per partition, and serial copies carry one-hot masks.
-     - worked example in every mode, planner unit test, NI checker on phase-2 and serial masks
+     - ``worked_example`` in every mode and geometry, planner unit test, NI checker on phase-2
+       and serial masks
    * - 3
      - The recycle queue has two writers (the planner's own copy and phase-1 ejection) and one
        credit loop, so both can take the last slot.
      - serious
      - The own-partition copy goes through the router Local to Local, and the SNP phase-1 ejection
        buffer has its own credits.
-     - contact-and-busy-source test with a full recycle queue, NI checker on queue overflow
+     - ``cp_busy_contact``, ``cp_go_recycle``, NI checker on queue overflow
    * - 4
      - Credits return at most one per cycle while the NI frees slots independently, so credits are
        dropped and a class starves.
@@ -53,14 +54,16 @@ for the plan, its fix and the test or check that covers it. Test names are those
      - serious
      - Coordinate fields follow the mesh parameters, partitions split at X/2 and Y/2, and an
        elevator outside the mesh answers PSLVERR.
-     - 2x2x2 ``smoke``, controller unit test, planner unit test at 2x2x2
+     - 2x2x2 ``smoke``, ``go_errors`` at 2x2x2, ``cp_random`` at 2x2x2 under HALF and QUAD,
+       controller and planner unit tests at 2x2x2
    * - 7
      - The 48-cycle broadcast fails under legal maps with distant elevators (64 cycles with every
        column riding column 15 under ONE).
      - serious
      - The target applies to the reset map and to maps whose elevators are next to their columns.
        Other maps report their figure.
-     - ``broadcast``
+     - ``broadcast`` (reset map), ``retire_column`` (column 6 on column 7, and a distant map
+       whose figure is printed)
    * - 8
      - No area budget. A flat synthesis of the full mesh (about 3.2M cells) is likely to fail.
      - serious
@@ -88,12 +91,12 @@ for the plan, its fix and the test or check that covers it. Test names are those
      - minor
      - DONE clears when GO is accepted. EPOCH_STATUS shows the drain state and firmware applies
        its own time-out.
-     - controller unit test (poll after back-to-back GOs)
+     - ``go_stalled``, controller unit test (poll after back-to-back GOs)
    * - 13
      - Same-cycle meetings on one register have no stated outcome.
      - minor
      - doc/interface.rst states each outcome.
-     - controller unit test
+     - ``err_same_cycle``, controller unit test
    * - 14
      - In column-partition mode node 22 holds its SNP receive ready low while snoops A and B sit in
        its phase-2 ejection buffer. TREE and GO follow. A flag that covers only the phase-1 ejection
@@ -102,11 +105,13 @@ for the plan, its fix and the test or check that covers it. Test names are those
      - serious
      - Every ejection buffer counts in the drain flag and in the drain checker, and the
        specification says that a stalled receive port holds the change in DRAIN.
-     - top-level drain checker, drain model
+     - ``drain_ejection``, top-level drain checker, drain model (a flag without the ejection
+       buffers gives a counterexample)
    * - 15
      - A retired vertical link keeps feeding the routers of its column. A glitch with RSP, head and no
        tail takes an output VC forever, and a false snoop delivers a bogus invalidation.
      - serious
      - While a map retires a column, its routers ignore valid and credits on the Up and Down ports
        and hold those credit counters full.
-     - router unit test with random values on retired links, top-level checker
+     - router unit test (a flit and credits on retired links), ``retire_column``, top-level
+       checker
