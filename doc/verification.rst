@@ -81,6 +81,26 @@ Top-level tests
        traffic
    * - ``apb_errors``
      - reset values and every error response of the register map
+   * - ``mode_changes``
+     - every mode and partition change under 0.10 flits/node/cycle with 10% multicasts of 8 to 16
+       destinations: sends accepted again within 600 cycles of each GO
+   * - ``retire_column``
+     - column 6 moved onto column 7 while line RSPs use its vertical links, counters afterwards,
+       broadcasts under that map and under a distant map
+   * - ``go_errors``, ``go_stalled``, ``reset_in_change``
+     - shadow writes and GOs during a change, invalid maps, a change held by a stalled receive
+       port, polls after back-to-back GOs, reset in the middle of a change
+   * - ``counters``, ``err_same_cycle``
+     - link counters against the model in every mode, counter clear, two nodes logging in one cycle
+   * - ``worked_example``
+     - source 45 to {2, 3, 5, 9, 12, 22, 23, 32, 51, 63} in every mode and geometry, deliveries and
+       every link counter against the model
+   * - ``cp_cases``, ``cp_busy_contact``, ``cp_go_recycle``, ``cp_random``
+     - column-partition corner cases, a busy contact with a full recycle queue, a GO while phase-1
+       copies wait in a recycle queue, random traffic at both sizes
+   * - ``drain_ejection``
+     - old-epoch snoops held in an ejection buffer keep the change in DRAIN and arrive before a
+       new-epoch snoop
 
 Cover points
 ------------
