@@ -24,7 +24,7 @@ DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 include tools/flow.mk
 
-.PHONY: lint lint-mesh test elab synth-router model check-tools
+.PHONY: lint lint-mesh test elab synth-router model check-tools mutants
 
 # Verilator takes about a minute on the whole 2x2x2 mesh but needs many minutes and gigabytes at
 # 4x4x4, where every tile is its own parameter set, so CI lints one interior and one corner tile at
@@ -52,6 +52,12 @@ $(BUILD)/lib/%.lib:
 	@mkdir -p $(@D)
 	@if [ -f $(ASAP7_LIB_DIR)/$*.lib.gz ]; then gzip -dc $(ASAP7_LIB_DIR)/$*.lib.gz > $@; \
 	else cp $(ASAP7_LIB_DIR)/$*.lib $@; fi
+
+# units whose mutants run in CI
+MUTANT_UNITS ?= input_unit alloc router planner ni ctrl
+
+mutants:
+	JOBS=$(JOBS) bash dv/mutants/run.sh $(MUTANT_UNITS)
 
 model:
 	if [ -x model/run.sh ]; then model/run.sh; else $(MAKE) -C model; fi

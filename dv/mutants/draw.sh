@@ -19,7 +19,8 @@ candidates() {
 # control lines decide valid, ready, grant, credit, state or a branch
 is_control='(if \(|case \(|valid|ready|gnt|grant|credit|state|stop|switch|busy|full|empty|owner|pop|push)'
 
-next=$(($(tail -n +2 "$table" | wc -l) + 1))
+# rows that left the table keep their IDs, so new ones count on from the highest
+next=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > last) last = n } END { print last + 1 }' "$table")
 half=$(((count + 1) / 2))
 
 for kind in ctl dat; do

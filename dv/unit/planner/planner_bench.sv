@@ -163,6 +163,7 @@ module planner_bench #(
   int sb_wr[NODES];
   int sb_rd[NODES];
   int sb_level[NODES];
+  int busy_checks;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -186,6 +187,13 @@ module planner_bench #(
       end
     end else begin
       for (int n = 0; n < NODES; n++) begin
+        // busy covers every accepted plan that has not left yet
+        if (busy[n] !== (sb_level[n] != 0)) begin
+          check(0, $sformatf("node %0d busy %b with %0d plans inside", n, busy[n], sb_level[n]));
+        end else begin
+          busy_checks++;
+        end
+
         if (out_valid[n] && out_ready[n]) begin
           if (sb_level[n] == 0) begin
             check(0, $sformatf("node %0d delivered a plan nobody sent", n));
@@ -400,6 +408,7 @@ module planner_bench #(
     tie_lower_tier = 0;
     tie_lowest_id = 0;
     sequence_number = 0;
+    busy_checks = 0;
     mesh_mask = (NODES >= MASK_BITS) ? '1 : (mask_t'(1) << NODES) - 1;
     in_valid = 1'b0;
     in_mask = '0;
@@ -413,6 +422,7 @@ module planner_bench #(
     for (int style = 0; style <= 5; style++) random_traffic(150, style);
     random_traffic(400, -1);
 
+    check(busy_checks > 0, "busy compared with the plans inside");
     check(tie_nearest_tier > 0, "tier ties broken toward the nearest tier were exercised");
     if (MESH_Z > 2) check(tie_lower_tier > 0, "equidistant tier ties were exercised");
     // a 2x2 tier leaves one or two columns per partition at different distances

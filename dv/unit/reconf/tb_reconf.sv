@@ -930,6 +930,41 @@ module tb_reconf;
     check(data == 0 && !err, "ERR_STATUS after reset");
   endtask
 
+  // a read caught in its access phase by a reset is answered after the reset with reset values
+  task automatic test_read_through_reset();
+    int cycles;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = REG_EPOCH_STATUS;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n = 1'b0;
+    run = 1'b0;
+    wait_cycles(3);
+    check(!pready, "PREADY low in reset with a read waiting");
+    rst_n = 1'b1;
+    run   = 1'b1;
+    clear_monitor();
+    model_reset();
+
+    cycles = 0;
+    while (!pready && cycles < 16) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(pready && cycles <= ACCESS_LIMIT, $sformatf(
+          "waiting read completed %0d cycles after the reset", cycles));
+    check(!pslverr && prdata == epoch_status(ST_IDLE, 1, 0, 0, 0), $sformatf(
+          "waiting read of EPOCH_STATUS gave 0x%08x PSLVERR %0b after the reset", prdata, pslverr));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    check(!ct_stop && !ct_load && !ct_sweep && !ct_switch, "commands idle after the reset");
+    check_status("status after a read through reset");
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -952,6 +987,7 @@ module tb_reconf;
     test_saturation();
     test_run_low();
     test_reset_mid_change();
+    test_read_through_reset();
     run_change("change after the reset");
 
     $display("%0d passed, %0d failed", passed, failed);
