@@ -1,6 +1,6 @@
 BUILD ?= build/make
 ROUTER_NODE ?= 21
-JOBS ?= 2
+JOBS ?= 3
 
 MESH_4x4x4 := -GMESH_X=4 -GMESH_Y=4 -GMESH_Z=4
 MESH_2x2x2 := -GMESH_X=2 -GMESH_Y=2 -GMESH_Z=2
@@ -23,6 +23,7 @@ SLOW_LIB_FILES := $(SLOW_LIB_NAMES:%=$(BUILD)/lib/%.lib)
 DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 include tools/flow.mk
+include formal/formal.mk
 
 .PHONY: lint lint-mesh test elab synth-router model check-tools mutants
 

@@ -40,6 +40,11 @@ module bn_noc_chk (
   assert property (@(posedge clk) !(rst_n && rs_run) |-> !pready && req_tx_ready == '0 && snp_tx_ready == '0 && rsp_tx_ready == '0)
   else $error("bn_noc_chk: ready high while reset is asserted or run is low");
 
+  // every tile switches in the same cycle
+  a_switch_together :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) bc_switch != '0 |-> bc_switch == '1)
+  else $error("bn_noc_chk: the switch reaches the tiles in different cycles");
+
   genvar n;
   generate
     for (n = 0; n < NODES; n = n + 1) begin : g_tile_chk
