@@ -24,6 +24,7 @@ DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 include tools/flow.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 
 .PHONY: lint lint-mesh test elab synth-router model check-tools mutants
 

@@ -1,0 +1,11 @@
+COVERAGE_DIR ?= $(BUILD)/coverage
+
+# Verilator cannot build the whole 4x4x4 testbench in a usable time and memory, so coverage runs
+# the top-level tests at 2x2x2; the tests that need 4x4x4 node IDs are left out of that list
+COVERAGE_TOP_LIST ?= dv/coverage/top_tests_2x2x2.txt
+
+.PHONY: coverage
+
+# line and branch coverage of rtl/ with the checkers' cover points, see dv/coverage/exclusions.txt
+coverage:
+	TOP_LIST=$(COVERAGE_TOP_LIST) JOBS=$(JOBS) bash dv/coverage/run_coverage.sh $(COVERAGE_DIR)
