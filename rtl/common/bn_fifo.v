@@ -38,13 +38,27 @@ module bn_fifo (
   reg [PTR_W-1:0] ff_rd_ptr_q;
   reg [CNT_W-1:0] ff_count_q;
 
+  reg [WIDTH-1:0] ff_dout_sel;
+  integer entry;
+
   wire ff_wr_en;
   wire ff_rd_en;
 
   assign ff_valid = (ff_count_q != CNT_ZERO);
   assign ff_full  = (ff_count_q == CNT_FULL);
   assign ff_count = ff_count_q;
-  assign ff_dout  = ff_mem_q[ff_rd_ptr_q];
+  assign ff_dout  = ff_dout_sel;
+
+  // read select over the built entries only, so a depth that is not a power of two never reads
+  // past the end of the array
+  always @(*) begin
+    ff_dout_sel = {WIDTH{1'b0}};
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (ff_rd_ptr_q == entry[PTR_W-1:0]) begin
+        ff_dout_sel = ff_mem_q[entry];
+      end
+    end
+  end
 
   // an illegal push or pop is dropped so that the stored entries stay intact
   assign ff_wr_en = ff_push & (~ff_full | ff_pop);

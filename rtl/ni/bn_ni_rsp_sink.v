@@ -41,7 +41,7 @@ module bn_ni_rsp_sink (
   output [PTR_W-1:0] ni_count;
   output ni_credit;
 
-  function [PTR_W-1:0] wrap_add;
+  function automatic [PTR_W-1:0] wrap_add;
     input [PTR_W-1:0] ptr;
     input [PTR_W-1:0] step;
     reg [PTR_W:0] sum;
@@ -58,14 +58,30 @@ module bn_ni_rsp_sink (
   reg [PTR_W-1:0] ni_count_q;
   reg [PTR_W-1:0] ni_pending_q;
 
+  // front entry, selected over the built entries only
+  reg [FLIT_W-1:0] ni_front_flit;
+  reg ni_front_tail_sel;
+  integer entry;
+
+  always @(*) begin
+    ni_front_flit = {FLIT_W{1'b0}};
+    ni_front_tail_sel = 1'b0;
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (ni_rd_q == entry[PTR_W-1:0]) begin
+        ni_front_flit = ni_flit_q[entry];
+        ni_front_tail_sel = ni_tail_q[entry];
+      end
+    end
+  end
+
   // front message, completed by the arriving tail where it can be
   wire ni_empty = ni_count_q == {PTR_W{1'b0}};
-  wire ni_front_tail = ni_tail_q[ni_rd_q];
+  wire ni_front_tail = ni_front_tail_sel;
   wire ni_line = ~ni_empty & ~ni_front_tail;
   wire ni_tail_waits = ni_count_q == LINE_FLITS[PTR_W-1:0];
   wire ni_line_whole = ni_count_q >= PACKET[PTR_W-1:0];
   wire ni_bypass = ni_empty | (ni_line & ni_tail_waits);
-  wire [FLIT_W-1:0] ni_head = ni_empty ? ni_arrive_flit : ni_flit_q[ni_rd_q];
+  wire [FLIT_W-1:0] ni_head = ni_empty ? ni_arrive_flit : ni_front_flit;
   wire ni_unused_head = |ni_head[HDR_MASK_HI:HDR_TAG_HI+1];
 
   assign rsp_rx_valid = ni_empty ? (ni_arrive & ni_arrive_tail) :
@@ -78,12 +94,25 @@ module bn_ni_rsp_sink (
   genvar k;
   generate
     for (k = 1; k <= LINE_FLITS; k = k + 1) begin : g_body
-      localparam [PTR_W-1:0] STEP = k;
+      localparam [PTR_W-1:0] BACK = DEPTH - k;
       wire [FLIT_W-1:0] body;
+      reg [FLIT_W-1:0] stored;
+      integer slot;
+
+      // entry k places after the front, over the built entries only
+      always @(*) begin
+        stored = {FLIT_W{1'b0}};
+        for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+          if (ni_rd_q == wrap_add(slot[PTR_W-1:0], BACK)) begin
+            stored = ni_flit_q[slot];
+          end
+        end
+      end
+
       if (k == LINE_FLITS) begin : g_tail
-        assign body = ni_line_whole ? ni_flit_q[wrap_add(ni_rd_q, STEP)] : ni_arrive_flit;
+        assign body = ni_line_whole ? stored : ni_arrive_flit;
       end else begin : g_inner
-        assign body = ni_flit_q[wrap_add(ni_rd_q, STEP)];
+        assign body = stored;
       end
       assign rsp_rx_data[(k-1)*FLIT_W+:FLIT_W] = ni_line ? body : {FLIT_W{1'b0}};
     end
