@@ -53,7 +53,7 @@ The specification is in `doc/`: `interface.rst` (ports, messages, timing, regist
 
 ## Running
 
-The test command is `make lint test elab mutants formal`, which `.ci/run` calls after checking the tools it needs.
+The test command is `make lint test elab mutants formal coverage`, which `.ci/run` calls after checking the tools it needs.
 
 | target | what it does |
 |---|---|
@@ -64,6 +64,7 @@ The test command is `make lint test elab mutants formal`, which `.ci/run` calls 
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test |
 | `make formal` | SymbiYosys proofs of the allocator and one router |
 | `make formal-mesh` | SymbiYosys proofs on the 2x2x2 mesh (outside CI) |
+| `make coverage` | line and branch coverage of `rtl/` and the plan's cover points under Verilator, failing below 90% |
 | `make model` | the drain protocol model (outside CI) |
 
 ## Measured results
@@ -79,6 +80,7 @@ The test command is `make lint test elab mutants formal`, which `.ci/run` calls 
 | deliberate one-line test bugs | every one caught, proved equivalent or waived (at most two) | 30 rows: 26 caught, 3 proved equivalent, 1 waived (M22, reason in `dv/mutants/waived.txt`) | `make mutants` |
 | proofs on one router | pass | allocator and router flow unbounded, router banks at depth 9, branch marks at depth 8 | `make formal` |
 | proofs on the 2x2x2 mesh | pass | drain at depth 44 passes, multicast delivery undecided (see known issues) | `make formal-mesh` |
+| line and branch coverage of `rtl/` | at least 90% | 100% of lines and branches after the exclusions of `dv/coverage/exclusions.txt` (2x2x2), 49 of 51 cover points | `make coverage` |
 | drain protocol model | no error | no error and liveness holds in 132,314 states | `make model` |
 
 ## Known issues
@@ -92,5 +94,6 @@ The test command is `make lint test elab mutants formal`, which `.ci/run` calls 
 | The 2x2x2 multicast proof is undecided | `noc_mcast` of `make formal-mesh` had reached step 21 of 24 with no failure when it was stopped after 20 minutes. The drain proof passes at depth 44, and a switch with traffic in flight first becomes reachable at frame 41, so its margin is small. |
 | Some proved properties have no concurrent SVA twin | The credit balance of the router job and the mesh delivery properties are checked by the scoreboard in simulation but not yet as bound assertions. |
 | The same-cycle drain argument for M22 rests on reasoning | The waived mutant weakens the NI's busy term. No port-level test distinguishes it and the mesh is too large for an equivalence proof. |
-| Line and branch coverage is not in CI | Verilator cannot build the whole 4x4x4 testbench, so the coverage flow is being brought up on smaller builds. |
+| Coverage runs at 2x2x2 only | Verilator cannot build the whole 4x4x4 testbench in usable time and memory (10.8 GB and over an hour), so `make coverage` runs the unit testbenches and the top-level tests at 2x2x2. `worked_example`, `cp_cases` and `retire_column` need 4x4x4 node IDs and are left out of it. |
+| Two cover points are not reached | A GO during the LOAD and SWITCH states (`c_go_in_load`, `c_go_in_switch`), which last a few cycles each. |
 | Not built yet | Full-mesh synthesis (`make synth`), layout (`make pnr`), equivalence and gate-level runs. |
