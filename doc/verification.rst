@@ -123,3 +123,33 @@ phase-2 mask lies inside its contact's partition, that serial copies are one-hot
 flit is routed by the bank of its own epoch, that nothing arrives on a VC without a buffer or on a
 retired vertical link, that credit counters stay within their depth, that the switch is never
 broadcast while any tile holds a flit, and the FIFO and handshake rules.
+
+Proofs
+------
+
+``make formal`` runs SymbiYosys on the allocator (grant legality, one input per output, ownership,
+unbounded by PDR) and on router 0 of the 2x2x2 mesh with the flit payload cut to the fields that
+routing reads (credit range and VC legality unbounded by k-induction, bank selection at depth 9,
+branch masks that partition the routing mask at depth 8). ``make formal-mesh`` runs the 2x2x2 mesh
+jobs outside CI: the drain job checks that no switch happens while a flit exists, and the multicast
+job checks exactly-once delivery of one injected snoop. ``formal/README.rst`` lists what each job
+cuts and the concurrent assertion that carries each property in simulation.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults in the RTL, drawn with ``shuf`` by
+``dv/mutants/draw.sh`` from every unit, half of them in control logic, each with an operator from a
+fixed list. ``make mutants`` applies each one to a copy of the tree and runs the test named in its
+row. A fault counts as caught only when the testbench's own checks, a bound assertion or the cycle
+watchdog fail it. A build error or a time-out is not a catch. Faults that no test can see are proved
+equivalent with eqy (``dv/mutants/eqy``), and at most two may be waived with their reason in
+``dv/mutants/waived.txt``.
+
+Coverage
+--------
+
+``make coverage`` builds the unit testbenches and the top-level testbench at 2x2x2 under Verilator
+with line, branch and cover-point counting, runs ``dv/coverage/top_tests_2x2x2.txt``, and fails if
+line or branch coverage of ``rtl/`` falls below 90%. Every exclusion and its reason is in
+``dv/coverage/exclusions.txt``, and the cover points of this plan are bound from ``dv/coverage``.
