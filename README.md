@@ -81,7 +81,7 @@ The test command is `make lint test elab mutants formal coverage`, which `.ci/ru
 | proofs on one router | pass | allocator and router flow unbounded, router banks at depth 9, branch marks at depth 8 | `make formal` |
 | proofs on the 2x2x2 mesh | pass | drain at depth 44 passes, multicast delivery undecided (see known issues) | `make formal-mesh` |
 | line and branch coverage of `rtl/` | at least 90% | 100% of lines and branches (682 of 682 line points, 346 of 346 branches) after the exclusions of `dv/coverage/exclusions.txt`, at 2x2x2; 49 of 51 cover points | `make coverage` |
-| CI run, every target above except synthesis and the model | about 30 minutes | 25 minutes on an idle machine (`make test` 12 minutes with three jobs) | `.ci/run` |
+| CI run (`make lint test elab mutants formal coverage`) | an aim of 30 minutes | 25 minutes on an idle machine (`make test` 12 minutes with three jobs) | `.ci/run` |
 | drain protocol model | no error | no error and liveness holds in 132,314 states | `make model` |
 
 ## Known issues
