@@ -54,9 +54,7 @@ module bn_fifo (
   always @(*) begin
     ff_dout_sel = {WIDTH{1'b0}};
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      if (ff_rd_ptr_q == entry[PTR_W-1:0]) begin
-        ff_dout_sel = ff_mem_q[entry];
-      end
+      ff_dout_sel = ff_dout_sel | ({WIDTH{ff_rd_ptr_q == entry[PTR_W-1:0]}} & ff_mem_q[entry]);
     end
   end
 
