@@ -75,7 +75,7 @@ The test command is `make lint test elab mutants formal coverage`, which `.ci/ru
 | accepted throughput, uniform random single-flit unicast | at least 0.30 flits/node/cycle | 0.671 | `make test` (`throughput`) |
 | 64-destination tree broadcast at zero load | within 48 cycles | 40 cycles from every source (reset map) | `make test` (`broadcast`) |
 | resume after GO at 0.10 flits/node/cycle, 10% multicast | within 600 cycles | 88 cycles worst | `make test` (`mode_changes`) |
-| interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +244.9 ps, 117,600 cells | `make synth-router` |
+| interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +152.9 ps, 117,748 cells | `make synth-router` |
 | unit and top-level tests | all pass | 7 unit testbenches and 36 top-level runs pass | `make test` |
 | deliberate one-line test bugs | every one caught, proved equivalent or waived (at most two) | 30 rows: 26 caught, 3 proved equivalent, 1 waived (M22, reason in `dv/mutants/waived.txt`) | `make mutants` |
 | proofs on one router | pass | allocator and router flow unbounded, router banks at depth 9, branch marks at depth 8 | `make formal` |
@@ -89,8 +89,8 @@ The test command is `make lint test elab mutants formal coverage`, which `.ci/ru
 | issue | reason |
 |---|---|
 | Verilator cannot build or lint the whole 4x4x4 mesh | It runs out of memory (above 9 GB), so `make lint` lints the 2x2x2 mesh, one interior and one corner tile at 4x4x4 and the router, and slang lints both whole meshes. `make lint-mesh` runs the whole-mesh lint outside CI. |
-| The router is larger than the plan's estimate | 117,600 cells against about 75,000 in the plan, mostly VC buffers in flops. |
-| The router's synthesis margin is small | The worst path (VC read pointer through allocation into another input's traversal register) keeps only a few picoseconds after the tool's layout estimate. |
+| The router is larger than the plan's estimate | 117,748 cells against about 75,000 in the plan, mostly VC buffers in flops. |
+| The router's synthesis margin is small | The worst path runs from a VC read pointer through allocation into another input's traversal register, with 152.9 ps of slack before layout. |
 | The 2x2x2 multicast proof is undecided | `noc_mcast` of `make formal-mesh` had reached step 21 of 24 with no failure when it was stopped after 20 minutes. The drain proof passes at depth 44, and a switch with traffic in flight first becomes reachable at frame 41, so its margin is small. |
 | Some proved properties have no concurrent SVA twin | The credit balance of the router job and the mesh delivery properties are checked by the scoreboard in simulation but not yet as bound assertions. |
 | The same-cycle drain argument for M22 rests on reasoning | The waived mutant weakens the NI's busy term. No port-level test distinguishes it and the mesh is too large for an equivalence proof. |
