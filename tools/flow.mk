@@ -11,10 +11,12 @@ ELAB_OPTIONS := --rules chip --no-latches
 elab-%:
 	$(SYNTH) lint $(ELAB_OPTIONS) --top bn_noc $(MESH_$*) -f rtl/bn_noc.f
 
+# synthesize DIR TOP PARAMETERS SDC FILE_LIST
+synthesize = mkdir -p $(1) && $(SYNTH) tools/synth.tcl $(1) $(2) "$(3)" $(4) $(5) \
+  "$(SLOW_LIB_FILES)" "$(DONT_USE_CELLS)" $(SYNTH_THREADS)
+
 synth-router-run: $(SLOW_LIB_FILES)
-	mkdir -p $(BUILD)/synth_router
-	$(SYNTH) tools/synth_router.tcl $(BUILD)/synth_router $(ROUTER_NODE) syn/bn_router.sdc \
-	  rtl/router/router.f "$(SLOW_LIB_FILES)" "$(DONT_USE_CELLS)" $(SYNTH_THREADS)
+	$(call synthesize,$(BUILD)/synth_router,bn_router,NODE_ID=$(ROUTER_NODE),syn/bn_router.sdc,rtl/router/router.f)
 
 check-tools:
 	@for tool in poppy gatesyn; do \
