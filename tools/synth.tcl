@@ -1,6 +1,6 @@
-# gatesyn tools/synth.tcl OUT_DIR TOP PARAMETERS SDC FILE_LIST LIBS DONT_USE THREADS
-# PARAMETERS is a list of NAME=VALUE, possibly empty
-lassign $argv out_dir top parameters sdc file_list libs dont_use threads
+# gatesyn tools/synth.tcl OUT_DIR TOP PARAMETERS SDC FILE_LIST LIBS DONT_USE THREADS [KEEP [BOXES]]
+# PARAMETERS is a list of NAME=VALUE, possibly empty; KEEP and BOXES are lists of module names
+lassign $argv out_dir top parameters sdc file_list libs dont_use threads keep boxes
 
 set_thread_count $threads
 
@@ -37,7 +37,14 @@ foreach parameter $parameters {
   lappend options -parameter $parameter
 }
 
+foreach box $boxes {
+  lappend options -blackbox $box
+}
+
 read_rtl -top $top {*}$options {*}[read_file_list $file_list]
+if {[llength $keep] > 0} {
+  set_keep_hierarchy {*}$keep
+}
 set_reset_inputs rst_n
 link_design $top
 read_sdc $sdc

@@ -1,0 +1,33 @@
+# full mesh: each tile alone, then the top with the tiles as boxes
+SYNTH_DIR = $(BUILD)/synth
+SYNTH_NODES ?= $(shell seq 0 63)
+SYNTH_TILE_KEEP := bn_router bn_ni bn_route_cfg
+SYNTH_TOP_KEEP := bn_reconf bn_cfg_bcast bn_drain_tree bn_reset_sync
+SYNTH_ROUTER_KEEP := bn_input_unit bn_fifo bn_alloc bn_rr_arb bn_output_unit bn_route_set
+
+# synthesize_groups DIR TOP PARAMETERS SDC FILE_LIST KEEP BOXES
+synthesize_groups = mkdir -p $(1) && $(SYNTH) tools/synth_groups.tcl $(1) $(2) "$(3)" $(4) $(5) \
+  "$(SLOW_LIB_FILES)" "$(DONT_USE_CELLS)" $(SYNTH_THREADS) "$(6)" "$(7)" > $(1)/synth.log 2>&1 \
+  && grep '^worst slack:' $(1)/synth.log || { tail -n 20 $(1)/synth.log; exit 1; }
+
+.PHONY: synth
+
+# The router is synthesized once more with its units kept, for their cell counts only. Keeping
+# them costs area and slack, so the mesh figures come from the tile runs.
+synth: $(SLOW_LIB_FILES)
+	@start=$$(date +%s); \
+	for node in $(SYNTH_NODES); do \
+	  printf 'tile %s: ' $$node; \
+	  $(call synthesize_groups,$(SYNTH_DIR)/tile_$$node,bn_tile,NODE_ID=$$node,syn/bn_tile.sdc,rtl/bn_noc.f,$(SYNTH_TILE_KEEP),); \
+	done; \
+	printf 'top: '; \
+	$(call synthesize_groups,$(SYNTH_DIR)/top,bn_noc,,syn/bn_noc.sdc,rtl/bn_noc.f,$(SYNTH_TOP_KEEP),bn_tile); \
+	printf 'router units: '; \
+	$(call synthesize_groups,$(SYNTH_DIR)/router_units,bn_router,NODE_ID=$(ROUTER_NODE),syn/bn_router.sdc,rtl/router/router.f,$(SYNTH_ROUTER_KEEP),); \
+	$(SYNTH) tools/synth_summary.tcl $(SYNTH_DIR)/summary.rpt \
+	  $(SYNTH_NODES:%=$(SYNTH_DIR)/tile_%) $(SYNTH_DIR)/top > $(SYNTH_DIR)/summary.log 2>&1; \
+	status=$$?; \
+	cat $(SYNTH_DIR)/summary.rpt; \
+	grep 'missing slack' $(SYNTH_DIR)/summary.log; \
+	echo "run time: $$(( $$(date +%s) - start )) s"; \
+	exit $$status
