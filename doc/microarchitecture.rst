@@ -202,3 +202,138 @@ Budgets
      - stop and load about 10 cycles, drain about 150, three sweeps about 60, switch about 5
    * - 360 MHz at the slow corner
      - S2 and S3 are the long stages, the APB read path and the sideband trees are pipelined
+
+Synthesis
+---------
+
+Router area
+~~~~~~~~~~~
+
+The interior router (node 21) synthesizes to 117,748 cells at 2.777 ns against the ASAP7 slow
+corner (``make synth-router``). The table splits a second synthesis of the same router in which
+every unit is kept as a module (run ``router_units`` of ``make synth``). Kept borders stop
+optimization across units, so that run comes out at 123,175 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - modules
+     - cells
+     - share
+   * - VC buffers (44 buffers, 27,324 bits)
+     - ``bn_fifo``
+     - 98,204
+     - 79.7%
+   * - input registers, residual port sets, traversal registers and credit return
+     - ``bn_input_unit`` without its buffers
+     - 11,080
+     - 9.0%
+   * - crossbar and output
+     - ``bn_output_unit`` without its route sets
+     - 9,280
+     - 7.5%
+   * - route sets
+     - ``bn_route_set``
+     - 2,624
+     - 2.1%
+   * - allocation
+     - ``bn_alloc``, ``bn_rr_arb``
+     - 1,947
+     - 1.6%
+   * - other
+     - ``bn_router``
+     - 40
+     - 0.0%
+   * - total
+     -
+     - 123,175
+     - 100%
+
+The route configuration (``bn_route_cfg``) sits beside the router in the tile and takes 1,798 cells
+in tile 21 (``make synth``).
+
+The plan estimated about 75,000 cells for a router with the same 27 kbit of buffers. Each stored bit
+takes about 3.6 cells instead, because the library's small flip-flops (``DFFHQNx1``) have no enable
+and only an inverted output. Every bit needs a flip-flop, an inverter and about 1.5 multiplexer cells
+for the hold path and the read select, so the buffers alone come to 98,204 cells.
+
+Full mesh
+~~~~~~~~~
+
+The 4x4x4 mesh is synthesized tile by tile (``make synth``), because a flat run would hold over
+7M cells. Every one of the 64 tiles is its own parameter set and is synthesized alone. ``bn_noc`` is
+then synthesized with the tiles as black boxes, which leaves the controller, both sideband trees, the
+reset synchronizer and the top-level wiring.
+
+Links and sideband paths run from a register on one side of a tile boundary to a register on the
+other, so each is split at the boundary. The sender's clock-to-output delay and the wire take at most
+30% of the period, and the receiver's logic up to its register the remaining 70%. The tile
+constraints (``syn/bn_tile.sdc``) and the top constraints (``syn/bn_noc.sdc``) state this split,
+and each run times its own side. Synthesis does not time hold, so the minimum delays in both files
+serve layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - runs
+     - cells
+     - area (µm²)
+     - worst setup slack (ps)
+   * - router
+     - 64
+     - 5,858,425
+     - 857,463
+     - -36.0
+   * - NI
+     - 64
+     - 1,108,712
+     - 156,236
+     - 15.7
+   * - route configuration
+     - 64
+     - 79,051
+     - 12,834
+     - 419.1
+   * - tile level (drain flag, constants on missing ports)
+     - 64
+     - 16,160
+     - 1,217
+     - 685.1
+   * - controller (``bn_reconf``)
+     - 1
+     - 70,985
+     - 10,375
+     - 1,112.6
+   * - sideband trees and reset synchronizer
+     - 1
+     - 739
+     - 139
+     - 473.0
+   * - top-level wiring
+     - 1
+     - 2
+     - 0.1
+     - no timed path
+   * - total
+     - 65
+     - 7,134,074
+     - 1,038,263
+     - -36.0
+
+Tiles on tiers 1 and 2 have both vertical ports and are alike in size, and so are the tiles on tiers
+0 and 3, which have one. A router takes 63,639 cells in a corner of tier 0 and up to 122,482 in
+the middle of tier 1. Every tile meets its side of the links with at least 714.8 ps at its outputs
+and 1,364.9 ps at its inputs, and its side of the sideband paths with at least 109.1 ps. The top
+meets its side with at least 473.0 ps.
+
+Two routers miss the clock by the synthesis timing with ideal clocks: tile 34 by 36.0 ps and tile
+11 by 7.6 ps, both on a path from a VC read pointer into the write side of a VC buffer. The layout
+estimate of the same runs leaves them 14 ps and 25 ps. In 56 of the 64 tiles that estimate is set
+by an NI path into ``snp_tx_ready`` or ``rsp_tx_ready``, mostly from ``snp_tx_mask`` through
+injection arbitration. The NI's worst slack is 15.7 ps in tile 33, where the estimate leaves no
+margin at all.
+
+Synthesis joins the per-tile registers of the broadcast tree, which always hold equal values, so each
+of its outputs drives all 64 tiles from one register.
