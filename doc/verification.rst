@@ -150,6 +150,16 @@ Coverage
 --------
 
 ``make coverage`` builds the unit testbenches and the top-level testbench at 2x2x2 under Verilator
-with line, branch and cover-point counting, runs ``dv/coverage/top_tests_2x2x2.txt``, and fails if
-line or branch coverage of ``rtl/`` falls below 90%. Every exclusion and its reason is in
-``dv/coverage/exclusions.txt``, and the cover points of this plan are bound from ``dv/coverage``.
+with line, branch and cover-point counting, runs ``dv/coverage/top_tests_2x2x2.txt`` and merges the
+data with ``verilator_coverage``. The run fails if a run fails, or if the line or branch total of
+its summary is below 90% or missing. Verilator counts the points of every parameter set of a module
+separately, so a line of the router counts once for each node. Only ``rtl/`` is counted, because
+``dv/coverage/coverage.vlt`` turns line and branch counting off for the testbench and the bound
+checkers. Code that cannot run once the design is elaborated is excluded in the RTL itself by
+``coverage_off`` pragmas, each with its reason beside it. They surround functions that only set
+localparams, pipeline stages that are not built at the shipped depth, and two default arms that no
+legal state reaches.
+
+The cover points of this plan are bound from ``dv/coverage`` or written in the checkers. The report
+lists each one as reached or unreached from the annotated sources, and a cover point with no data
+fails the run. An unreached cover point does not fail it and is listed in the README's known issues.

@@ -6,6 +6,7 @@ COVERAGE_TOP_LIST ?= dv/coverage/top_tests_2x2x2.txt
 
 .PHONY: coverage
 
-# line and branch coverage of rtl/ with the checkers' cover points, see dv/coverage/exclusions.txt
+# line and branch coverage of rtl/ with the plan's cover points, from verilator_coverage; the
+# exclusions are coverage_off pragmas in the RTL and the scope is in dv/coverage/coverage.vlt
 coverage:
 	TOP_LIST=$(COVERAGE_TOP_LIST) JOBS=$(JOBS) bash dv/coverage/run_coverage.sh $(COVERAGE_DIR)

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: dv/coverage/run_coverage.sh OUT_DIR
-# JOBS builds and runs side by side, TOP_LIST replaces dv/tests/top_tests.txt and COVERAGE_OPT sets
-# the C++ optimization of the per-cycle code.
+# JOBS sets the compile and run parallelism, TOP_LIST replaces dv/tests/top_tests.txt and
+# COVERAGE_OPT sets the C++ optimization of the per-cycle code.
 set -uo pipefail
 
 out_dir=$1
@@ -14,7 +14,7 @@ top_list=${TOP_LIST:-dv/tests/top_tests.txt}
 minimum=${COVERAGE_MIN:-90}
 
 mkdir -p "$out_dir/build" "$out_dir/logs" "$out_dir/data"
-rm -f "$out_dir"/data/*.dat "$out_dir/runs.txt" "$out_dir/report.txt"
+rm -rf "$out_dir"/data/*.dat "$out_dir/runs.txt" "$out_dir/report.txt" "$out_dir/annotated"
 runs_file=$out_dir/runs.txt
 touch "$runs_file"
 
@@ -24,8 +24,9 @@ touch "$runs_file"
 verilator_options=(
   --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   --coverage-line --coverage-user --timescale 1ns/1ps
-  -fno-inline -j 1 --output-groups 8
-  -MAKEFLAGS "OPT_FAST=$opt_level OPT_SLOW=-O0"
+  -fno-inline --output-groups 8
+  -MAKEFLAGS "OPT_FAST=$opt_level OPT_SLOW=-O0 -f $PWD/dv/coverage/testbench_opt.mk"
+  dv/coverage/coverage.vlt
 )
 top_sources=(-f rtl/bn_noc.f -f rtl/checkers.f -f dv/coverage/cover.f -f dv/tb/tb.f)
 
@@ -33,19 +34,19 @@ record() {
   echo "$1 $2 $3" >> "$runs_file"
 }
 
-# build NAME TOP SOURCES... into OUT/build/NAME
+# build NAME TOP THREADS SOURCES... into OUT/build/NAME
 build() {
-  local name=$1 top=$2
-  shift 2
+  local name=$1 top=$2 threads=$3
+  shift 3
   local start=$SECONDS status=PASS
   rm -f "$out_dir/build/$name/$top"
-  if ! timeout "$build_timeout_s" verilator "${verilator_options[@]}" --top-module "$top" \
-    -Mdir "$out_dir/build/$name" -o "$top" "$@" > "$out_dir/logs/build_$name.log" 2>&1; then
+  if ! timeout "$build_timeout_s" verilator "${verilator_options[@]}" -j "$threads" \
+    --top-module "$top" -Mdir "$out_dir/build/$name" -o "$top" "$@" \
+    > "$out_dir/logs/build_$name.log" 2>&1; then
     status=FAIL
   fi
   [[ -x "$out_dir/build/$name/$top" ]] || status=FAIL
   record "build/$name" "$status" $((SECONDS - start))
-  [[ "$status" == PASS ]]
 }
 
 # run NAME TEST BINARY [PLUSARGS...]: a run passes on exit 0 with no error message and a clean
@@ -121,7 +122,9 @@ slot() {
 
 start=$SECONDS
 
-# builds, the mesh first because it takes longest
+# The mesh builds come first, one at a time with every slot compiling, because each is one long
+# build. Each unit testbench is then built and run in a slot of its own, and the top-level runs
+# fill the remaining slots.
 variants=()
 for variant in "${!variant_options[@]}"; do
   if [[ " ${top_variants[*]} " == *" $variant "* ]]; then
@@ -129,26 +132,18 @@ for variant in "${!variant_options[@]}"; do
   fi
 done
 for variant in $(printf '%s\n' "${variants[@]}" | sort); do
-  slot
   # shellcheck disable=SC2086
-  build "$variant" tb_top ${variant_options[$variant]} "${top_sources[@]}" &
+  build "$variant" tb_top "$jobs_max" ${variant_options[$variant]} "${top_sources[@]}"
 done
-unit_lists=()
 for file_list in dv/unit/*/tb_*.f; do
   [[ -e "$file_list" ]] || continue
-  unit_lists+=("$file_list")
-  top=$(basename "$file_list" .f)
-  slot
-  build "unit_$top" "$top" -f "$file_list" -f dv/coverage/cover.f &
-done
-wait
-
-# unit testbenches, then the top-level tests
-for file_list in "${unit_lists[@]}"; do
   top=$(basename "$file_list" .f)
   unit=$(basename "$(dirname "$file_list")")
   slot
-  run "unit/$unit/${top#tb_}" "" "$out_dir/build/unit_$top/$top" "+verilator+seed+$unit_seed" &
+  {
+    build "unit_$top" "$top" 1 -f "$file_list" -f dv/coverage/cover.f
+    run "unit/$unit/${top#tb_}" "" "$out_dir/build/unit_$top/$top" "+verilator+seed+$unit_seed"
+  } &
 done
 for index in "${!top_names[@]}"; do
   slot
@@ -158,6 +153,14 @@ for index in "${!top_names[@]}"; do
 done
 wait
 
+status=0
+failed=$(grep -c -v ' PASS ' "$runs_file")
+if ((failed > 0)); then
+  grep -v ' PASS ' "$runs_file" | sed 's/^/failed: /' >&2
+  status=1
+fi
+echo "runs: $(grep -c ' PASS ' "$runs_file") passed, $failed failed"
+
 # merge and report
 shopt -s nullglob
 data_files=("$out_dir"/data/*.dat)
@@ -165,22 +168,66 @@ if ((${#data_files[@]} == 0)); then
   echo "error: no coverage data was written" >&2
   exit 1
 fi
-verilator_coverage --write "$out_dir/merged.dat" "${data_files[@]}"
-verilator_coverage --annotate "$out_dir/annotated" --annotate-min 1 "$out_dir/merged.dat" \
-  > "$out_dir/logs/annotate.log" 2>&1
-python3 dv/coverage/report.py "$out_dir/merged.dat" --exclusions dv/coverage/exclusions.txt \
-  --runs "$runs_file" --minimum "$minimum" > "$out_dir/report.txt"
-status=$?
+merged=$out_dir/merged.dat
+verilator_coverage --write "$merged" "${data_files[@]}" || status=1
+verilator_coverage --report summary,hier "$merged" > "$out_dir/report.txt" 2>&1 || status=1
+verilator_coverage --annotate "$out_dir/annotated" --annotate-all --annotate-min 1 "$merged" \
+  > "$out_dir/logs/annotate.log" 2>&1 || status=1
 
-for section in "Runs" "Coverage per file" "Totals" "Uncovered lines and branches" "Exclusions" \
-  "Cover points"; do
-  if ! grep -qx "$section" "$out_dir/report.txt"; then
-    echo "error: the report has no section '$section'" >&2
+# line and branch totals of rtl/, where coverage.vlt and the RTL's own pragmas set the scope
+for kind in line branch; do
+  percent=$(sed -n -E "s/^ +$kind +: +([0-9.]+)% .*/\1/p" "$out_dir/report.txt" | head -1)
+  if [[ -z "$percent" ]]; then
+    echo "error: no $kind total in $out_dir/report.txt" >&2
+    status=1
+  elif ! awk -v value="$percent" -v minimum="$minimum" 'BEGIN { exit !(value >= minimum) }'; then
+    echo "error: $kind coverage $percent% is below $minimum%" >&2
     status=1
   fi
 done
 
-sed -n '/^Totals$/,/^$/p' "$out_dir/report.txt"
-grep -E '^[0-9]+ passed, [0-9]+ failed$|cover points reached$' "$out_dir/report.txt"
-echo "report in $out_dir/report.txt, $((SECONDS - start)) s"
+# cover points of the plan: an annotated line starting with % has no reached point, one without
+# a count was never built
+{
+  echo
+  echo "Cover points"
+  for source in dv/coverage/*_cov.sv rtl/checkers/*.sv; do
+    annotated=$out_dir/annotated/$(basename "$source")
+    grep -q 'cover property' "$source" || continue
+    if [[ ! -f "$annotated" ]]; then
+      echo "missing   $source"
+      continue
+    fi
+    awk -v file="$source" '
+      { text = substr($0, 9) }
+      match(text, /^ *[A-Za-z_][A-Za-z0-9_]* *:/) {
+        label = substr(text, RSTART, RLENGTH - 1)
+        gsub(/ /, "", label)
+      }
+      text ~ /(^|[^A-Za-z0-9_])cover property/ {
+        state = "reached"
+        if ($0 ~ /^%/) state = "unreached"
+        else if ($0 !~ /^[ ~][0-9]+ /) state = "missing"
+        printf "%-9s %s:%d %s\n", state, file, FNR, label
+        label = ""
+      }' "$annotated"
+  done
+} > "$out_dir/cover_points.txt"
+{
+  cat "$out_dir/cover_points.txt"
+  echo
+  echo "Runs"
+  cat "$runs_file"
+} >> "$out_dir/report.txt"
+reached=$(grep -c '^reached ' "$out_dir/cover_points.txt")
+total=$(grep -c -E '^(reached|unreached|missing) ' "$out_dir/cover_points.txt")
+if ((total == 0)) || grep -q '^missing ' "$out_dir/cover_points.txt"; then
+  echo "error: cover points are missing from the coverage data" >&2
+  status=1
+fi
+echo "$reached of $total cover points reached" | tee -a "$out_dir/report.txt"
+sed -n '/^Coverage Summary/,/^ *user/p' "$out_dir/report.txt"
+grep '^unreached ' "$out_dir/cover_points.txt"
+
+echo "report in $out_dir/report.txt, annotated sources in $out_dir/annotated, $((SECONDS - start)) s"
 exit $status

@@ -49,6 +49,8 @@ module bn_cfg_bcast (
   output [NODES*PART_W-1:0] bc_part;
   output [NODES*ELEV_W-1:0] bc_elev;
 
+  // no coverage: the reset map is a localparam
+  /* verilator coverage_off */
   function [ELEV_W-1:0] identity_elev;
     input integer unused;
     integer col;
@@ -59,6 +61,7 @@ module bn_cfg_bcast (
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam [LANE_W-1:0] RESET_LANE = {identity_elev(0), RESET_PART, MODE_TREE, {CMD_W{1'b0}}};
 
@@ -82,9 +85,12 @@ module bn_cfg_bcast (
             end
           end else begin
             bc_tier_q[0] <= bc_source;
+            // no coverage: extra stages exist only when BC_STAGES is above 2, and it is 2
+            /* verilator coverage_off */
             for (stage = 1; stage < BC_STAGES - 1; stage = stage + 1) begin
               bc_tier_q[stage] <= bc_tier_q[stage-1];
             end
+            /* verilator coverage_on */
           end
         end
 

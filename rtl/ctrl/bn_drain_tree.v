@@ -80,10 +80,13 @@ module bn_drain_tree (
     end else begin
       dr_flag_q[0] <= |dr_group_flag_q;
       dr_sum_q[0]  <= dr_total;
+      // no coverage: extra stages exist only when RD_STAGES is above 2, and it is 2
+      /* verilator coverage_off */
       for (stage = 1; stage < RD_STAGES - 1; stage = stage + 1) begin
         dr_flag_q[stage] <= dr_flag_q[stage-1];
         dr_sum_q[stage]  <= dr_sum_q[stage-1];
       end
+      /* verilator coverage_on */
     end
   end
 

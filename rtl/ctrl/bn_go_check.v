@@ -45,7 +45,10 @@ module bn_go_check (
               PART_ONE:  gc_same_part = 1'b1;
               PART_HALF: gc_same_part = SAME_HALF;
               PART_QUAD: gc_same_part = SAME_QUAD;
+              // no coverage: the partition shadow refuses the value 3
+              /* verilator coverage_off */
               default:   gc_same_part = 1'b0;
+              /* verilator coverage_on */
             endcase
           end
 

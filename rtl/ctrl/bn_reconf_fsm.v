@@ -122,10 +122,14 @@ module bn_reconf_fsm (
           fs_state_q <= ST_IDLE;
         end
 
+        // no coverage: the state register holds only the five defined states, and this
+        // recovery arm cannot be reached
+        /* verilator coverage_off */
         default: begin
           ct_stop_q  <= 1'b0;
           fs_state_q <= ST_IDLE;
         end
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -88,6 +88,8 @@ module bn_reconf_regs (
   input [LINK_CNT_W-1:0] lc_rdata;
   output lc_clear;
 
+  // no coverage: the reset map is a localparam
+  /* verilator coverage_off */
   function [ELEV_W-1:0] identity_elev;
     input integer unused;
     integer col;
@@ -98,6 +100,7 @@ module bn_reconf_regs (
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam [ELEV_W-1:0] RESET_ELEV = identity_elev(0);
   localparam [APB_DATA_W-1:0] MESH_INFO = (MESH_X << MI_X_LO) | (MESH_Y << MI_Y_LO) | (MESH_Z << MI_Z_LO);

@@ -9,6 +9,9 @@ localparam ELEV_W = COLS * ELEV_ENTRY_W;
 localparam DIRTAB_W = COLS * DIR_W;
 localparam DIRSET_W = NUM_DIR_TABLES * DIRTAB_W;
 
+// no coverage: called only with parameters and genvars, so fixed at elaboration
+/* verilator coverage_off */
+
 // node n = COLS * tier + MESH_X * y + x, with power-of-two sizes
 function integer node_x;
   input integer n;
@@ -83,3 +86,4 @@ function integer col_part;
     endcase
   end
 endfunction
+/* verilator coverage_on */

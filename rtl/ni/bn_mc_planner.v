@@ -61,6 +61,8 @@ module bn_mc_planner (
   localparam [PART_W-1:0] SRC_PART_QUAD = SRC_QUAD[PART_W-1:0];
 
   // columns of each partition, one table per geometry
+  // no coverage: the partition tables are localparams
+  /* verilator coverage_off */
   function [MAX_PARTS*MAX_COLS-1:0] part_table;
     input integer part_mode;
     integer p;
@@ -74,6 +76,7 @@ module bn_mc_planner (
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam [MAX_PARTS*MAX_COLS-1:0] COLS_ONE = part_table(GEOM_ONE);
   localparam [MAX_PARTS*MAX_COLS-1:0] COLS_HALF = part_table(GEOM_HALF);
@@ -101,6 +104,10 @@ module bn_mc_planner (
       endcase
     end
   endfunction
+
+  // no coverage: these three set only generate conditions and the localparam column order of
+  // each contact candidate
+  /* verilator coverage_off */
 
   // equal distance goes to the lower tier
   function integer tier_rank;
@@ -134,6 +141,7 @@ module bn_mc_planner (
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   function [CNT_W-1:0] count_ones;
     input [COLS-1:0] bits;

@@ -64,6 +64,8 @@ module bn_route_cfg (
     end
   endfunction
 
+  // no coverage: the reset map and its direction tables are localparams
+  /* verilator coverage_off */
   function [ELEV_W-1:0] identity_elev;
     input integer cols;
     integer col;
@@ -102,6 +104,7 @@ module bn_route_cfg (
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam [DIRSET_W-1:0] RESET_DIR = reset_tables(NODE_ID);
 

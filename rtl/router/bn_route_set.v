@@ -22,6 +22,8 @@ module bn_route_set (
   output [MASK_W-1:0] rs_set;
 
   // same-tier route: X first, then Y
+  // no coverage: called only with NODE_ID and a genvar, so fixed at elaboration
+  /* verilator coverage_off */
   function [PORT_W-1:0] xy_port;
     input integer from;
     input integer to;
@@ -33,6 +35,7 @@ module bn_route_set (
       else xy_port = PORT_L;
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam integer HERE_TIER = node_tier(NODE_ID);
   localparam integer PORT_NUM = PORT_ID;

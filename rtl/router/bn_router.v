@@ -84,6 +84,8 @@ module bn_router (
   // one pulse per flit leaving each output port (the output register's valid)
   output [NUM_PORTS-1:0] rt_trav;
 
+  // no coverage: both functions set only localparams of the port generate loops
+  /* verilator coverage_off */
   function [NUM_PORTS-1:0] ports_built;
     input integer node;
     integer port;
@@ -105,6 +107,7 @@ module bn_router (
       else next_table = 0;
     end
   endfunction
+  /* verilator coverage_on */
 
   // input unit outputs
   wire [NUM_PORTS*NUM_VC-1:0] iu_front_valid_s2;
