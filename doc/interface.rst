@@ -326,8 +326,9 @@ body flits included. A counter read reflects every flit that left its port at le
 the access started.
 
 EPOCH_STATUS.STATE reads 0 IDLE, 1 STOP, 2 LOAD, 3 DRAIN or 4 SWITCH. DONE is set at reset and at
-the end of every change, and cleared by an accepted GO. CFG_ERR is set by a rejected GO and cleared
-by an accepted one. EPOCH is the running epoch bit and COUNT the number of completed changes,
+the end of every change, and cleared by an accepted GO. CFG_ERR is set by a GO that fails the check
+below and cleared by an accepted GO. A GO refused because a change is running leaves it unchanged.
+EPOCH is the running epoch bit and COUNT the number of completed changes,
 modulo 2^16.
 
 An error is logged in ERR_STATUS within 8 cycles of the send's acceptance, with the same delay
@@ -346,7 +347,9 @@ The following accesses answer ``pslverr`` and change nothing:
 * a reserved encoding: MC_MODE 3, PART 3, an elevator column at or above the number of columns, any
   bit set above a field of a RW register, EPOCH_CMD other than 1, CNT_CTRL other than 1,
 * a write to MC_MODE_SHADOW, PART_SHADOW, ELEV_SHADOW or EPOCH_CMD while a change is running (from
-  the accepted GO until DONE),
+  the accepted GO until DONE). The write is judged in the cycle in which its access completes
+  (``pready`` high), so it is refused exactly when a read of EPOCH_STATUS completing in that cycle
+  would return DONE at 0,
 * a GO whose shadow configuration fails the check below. It also sets CFG_ERR.
 
 The check requires, for every column ``c``, that ``e = ELEV_SHADOW[c]`` serves itself

@@ -101,6 +101,15 @@ Top-level tests
    * - ``drain_ejection``
      - old-epoch snoops held in an ejection buffer keep the change in DRAIN and arrive before a
        new-epoch snoop
+   * - ``go_in_change``
+     - a GO and a shadow write at every delay from an accepted GO to past DONE, in quiet changes,
+       with sends pending and under traffic (at 4x4x4 only next to each state change): the error
+       response, the running and shadow configuration, CFG_ERR, a normal end of the change, and
+       the counters against the model
+   * - ``gate_mix``
+     - a REQ, a line RSP and a tree broadcast at zero load, then one GO to COLUMN_PARTITION under
+       traffic and a broadcast counted port by port, through the ports and APB alone, so that it
+       also runs on a netlist
 
 Cover points
 ------------

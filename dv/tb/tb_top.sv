@@ -399,6 +399,8 @@ module tb_top #(
   `include "cp_random.svh"
   `include "drain_ejection.svh"
   `include "reset_in_change.svh"
+  `include "go_in_change.svh"
+  `include "gate_mix.svh"
 
   task automatic finish_test();
     int total;
@@ -472,6 +474,8 @@ module tb_top #(
       "cp_random": test_cp_random();
       "drain_ejection": test_drain_ejection();
       "reset_in_change": test_reset_in_change();
+      "go_in_change": test_go_in_change();
+      "gate_mix": test_gate_mix();
       default: fail($sformatf("no test named %s", test_name));
     endcase
 

@@ -366,3 +366,32 @@ function automatic int node_outside(int part);
   do node = random_node(); while (partition_of(mesh_cfg, node_col(mesh_cfg, node)) == part);
   return node;
 endfunction
+
+// a GO that returns as soon as its access ends, with the models switched in the background
+task automatic launch_go();
+  apb.apb_write(REG_EPOCH_CMD, 1);
+  book_go();
+endtask
+
+// bookkeeping of a GO whose access has just ended, as start_go does it
+task automatic book_go();
+  book_go_at(cycle - 1);
+endtask
+
+task automatic book_go_at(longint at);
+  go_cycle = at;
+  go_sends = sends_all();
+  resume_cycle = -1;
+  go_index++;
+  fork
+    switch_models(shadow_cfg, go_cycle, go_index);
+  join_none
+endtask
+
+task automatic switch_models(cfg_t next, longint at, int index);
+  while (cycle < at + 5) @(negedge clk);
+  scoreboard.set_cfg(next);
+  epoch_cfgs.push_back(next);
+  epoch_starts.push_back(at + 5);
+  if (index == go_index) go_sends = sends_all();
+endtask
