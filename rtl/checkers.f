@@ -7,4 +7,6 @@ rtl/checkers/bn_router_chk.sv
 rtl/checkers/bn_mc_planner_chk.sv
 rtl/checkers/bn_ni_chk.sv
 rtl/checkers/bn_reconf_chk.sv
+rtl/checkers/bn_link_chk.sv
 rtl/checkers/bn_noc_chk.sv
+rtl/checkers/bn_mcast_chk.sv

@@ -116,6 +116,7 @@ module bn_router_chk (
   logic [MASK_W-1:0] route_mask_s3[NUM_PORTS];
   logic [NUM_PORTS-1:0] cp_copy_s3;
   logic [NUM_PORTS-1:0] st_ok_s3;
+  logic [NUM_PORTS-1:0] port_used_s3;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -139,12 +140,14 @@ module bn_router_chk (
       exp_mask_s3[port] = '0;
       exp_la_s3[port] = '0;
       route_mask_s3[port] = '0;
+      port_used_s3[port] = 1'b0;
       for (int dest = 0; dest < NODES; dest++) begin
         logic routed;
         routed = cp_copy ? dest == int'(flit[HDR_CONTACT_HI:HDR_CONTACT_LO]) : mask[dest];
         if (routed) route_mask_s3[port][dest] = 1'b1;
         if (routed && port_at(NODE_ID, dest, dir_table(bank, 0)) == port) begin
           exp_mask_s3[port][dest] = 1'b1;
+          port_used_s3[port] = 1'b1;
           if (port != int'(PORT_L) && next >= 0) begin
             exp_la_s3[port][port_at(next, dest, dir_table(bank, next_table))] = 1'b1;
           end
@@ -165,6 +168,7 @@ module bn_router_chk (
   int src_q[NUM_PORTS];
   int src_vc_q[NUM_PORTS];
   logic [NUM_PORTS-1:0] src_pop_q;
+  logic [NUM_PORTS-1:0] port_used_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,6 +189,7 @@ module bn_router_chk (
       src_q[port] <= in;
       src_vc_q[port] <= in_vc_q[in];
       src_pop_q[port] <= pop_q[in];
+      port_used_q[port] <= port_used_s3[port];
     end
   end
 
@@ -237,6 +242,20 @@ module bn_router_chk (
           epoch_q[port],
           exp_mask_q[port],
           exp_la_q[port]
+      );
+
+    // a head copy leaves only by a port that one of its destinations takes under its own bank
+    a_own_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      check_q[port] && head_q[port] |-> port_used_q[port])
+    else
+      $error(
+          "bn_router_chk: node %0d output %0d head copy without a destination there in bank %0d",
+          NODE_ID,
+          port,
+          $sampled(
+              epoch_q[port]
+          )
       );
 
     a_no_stray_copy :
