@@ -14,8 +14,12 @@ FORMAL_JOBS := \
 FORMAL_MESH_JOBS := \
   noc:drain \
   noc:drain_reach \
+  noc:drain_deep \
+  noc:drain_body_reach \
   noc:mcast \
-  noc:mcast_reach
+  noc:mcast_reach \
+  noc:mcast_stall \
+  noc:mcast_stall_reach
 
 .PHONY: formal formal-mesh
 
