@@ -1,0 +1,53 @@
+# layout of one router and the 2x2x2 mesh under the stock flow
+PNR_BUILD ?= build/pnr
+PNR_DESIGNS ?= router noc2
+PNR_CORES ?= 3
+OPENROAD_EXE ?= /usr/local/bin/laypnr
+
+PNR_TOP_router := bn_router
+PNR_PARAMETERS_router := NODE_ID=$(ROUTER_NODE)
+PNR_FILES_router := rtl/router/router.f
+
+PNR_TOP_noc2 := bn_noc
+PNR_PARAMETERS_noc2 := MESH_X=2 MESH_Y=2 MESH_Z=2
+PNR_FILES_noc2 := rtl/bn_noc.f
+
+# routed netlists, read by the equivalence check
+PNR_NETLIST_router := $(PNR_BUILD)/router/bn_router.v
+PNR_NETLIST_noc2 := $(PNR_BUILD)/noc2/bn_noc.v
+
+pnr_flow_dir = $(abspath $(PNR_BUILD)/$(1)/flow)
+pnr_results = $(call pnr_flow_dir,$(1))/results/asap7/$(1)/base
+
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) \
+  FLOW_HOME=$(FLOW_HOME) \
+  WORK_HOME=$(call pnr_flow_dir,$(1)) \
+  DESIGN_NAME=$(PNR_TOP_$(1)) \
+  DESIGN_NICKNAME=$(1) \
+  SYNTH_NETLIST_FILES=$(abspath $(PNR_BUILD)/$(1)/synth/$(PNR_TOP_$(1)).v) \
+  OPENROAD_EXE=$(OPENROAD_EXE) \
+  NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr $(PNR_DESIGNS:%=pnr-%) $(PNR_DESIGNS:%=pnr-synth-%) $(PNR_DESIGNS:%=pnr-flow-%)
+
+# one layout at a time, and every design is tried even when one fails
+pnr:
+	@failed=0; \
+	for design in $(PNR_DESIGNS); do \
+	  $(MAKE) pnr-$$design || failed=1; \
+	done; \
+	exit $$failed
+
+$(PNR_DESIGNS:%=pnr-synth-%): pnr-synth-%: $(SLOW_LIB_FILES)
+	$(call synthesize,$(PNR_BUILD)/$*/synth,$(PNR_TOP_$*),$(PNR_PARAMETERS_$*),syn/bn_router.sdc,$(PNR_FILES_$*))
+
+# a clean flow folder, so that no report of an earlier run is read
+$(PNR_DESIGNS:%=pnr-flow-%): pnr-flow-%:
+	rm -rf $(call pnr_flow_dir,$*) $(PNR_NETLIST_$*) $(PNR_BUILD)/$*/time.txt
+	/usr/bin/time -f "flow run time %e s" -o $(PNR_BUILD)/$*/time.txt $(call pnr_flow,$*)
+	cp $(call pnr_results,$*)/6_final.v $(PNR_NETLIST_$*)
+
+$(PNR_DESIGNS:%=pnr-%): pnr-%: pnr-synth-%
+	$(MAKE) pnr-flow-$*
+	python3 syn/check_layout.py $(PNR_BUILD)/$*
