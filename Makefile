@@ -23,18 +23,24 @@ SLOW_LIB_FILES := $(SLOW_LIB_NAMES:%=$(BUILD)/lib/%.lib)
 DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 include tools/flow.mk
+include tools/synth.mk
+include tools/pnr.mk
+include tools/signoff.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 
 .PHONY: lint lint-mesh test elab synth-router model check-tools mutants
 
 # Verilator takes about a minute on the whole 2x2x2 mesh but needs many minutes and gigabytes at
-# 4x4x4, where every tile is its own parameter set, so CI lints one interior and one corner tile at
-# that size and leaves the whole mesh to lint-mesh.
+# 4x4x4, where every tile is its own parameter set, so CI lints one interior and one corner tile and
+# the controller with its two trees at that size, and leaves the whole mesh to lint-mesh.
 lint:
 	$(VERILATOR_LINT) --top-module bn_noc $(MESH_2x2x2) -f rtl/bn_noc.f
 	$(VERILATOR_LINT) --top-module bn_tile $(MESH_4x4x4) -GNODE_ID=$(ROUTER_NODE) -f rtl/bn_noc.f
 	$(VERILATOR_LINT) --top-module bn_tile $(MESH_4x4x4) -GNODE_ID=0 -f rtl/bn_noc.f
+	$(VERILATOR_LINT) --top-module bn_reconf $(MESH_4x4x4) -f rtl/ctrl/ctrl.f
+	$(VERILATOR_LINT) --top-module bn_cfg_bcast $(MESH_4x4x4) -f rtl/ctrl/ctrl.f
+	$(VERILATOR_LINT) --top-module bn_drain_tree $(MESH_4x4x4) -f rtl/ctrl/ctrl.f
 	$(VERILATOR_LINT) --top-module bn_router -GNODE_ID=$(ROUTER_NODE) -f rtl/router/router.f
 	$(SLANG) --top bn_noc $(SLANG_MESH_4x4x4) -f rtl/bn_noc.f -f rtl/checkers.f
 	$(SLANG) --top bn_noc $(SLANG_MESH_2x2x2) -f rtl/bn_noc.f -f rtl/checkers.f
