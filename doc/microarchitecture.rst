@@ -70,7 +70,10 @@ Router pipeline
      - work
    * - S1
      - The input register is written into its VC buffer. Each entry keeps the flit, head, tail, epoch
-       and lookahead port set. A body flit takes its packet's port set at write.
+       and lookahead port set. A body flit takes its packet's port set at write. A valid flag and
+       the head, tail, epoch and port set of the oldest entry are also held in front flops beside
+       the buffer, loaded from the input register when the buffer is empty and from the next entry
+       when the front leaves, so allocation starts from registers.
    * - S2
      - Each input picks one VC among those whose front has a residual port with a credit and a free
        or own output VC. Each output picks one input. At the end of the cycle the input unit loads

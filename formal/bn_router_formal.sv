@@ -501,6 +501,13 @@ module bn_router_formal (
               wire arriving = u_router.g_input[gp].g_unit.u_input.iu_in_valid_s1 &&
                   u_router.g_input[gp].g_unit.u_input.iu_in_vc_s1 == gv;
               wire returning = u_router.g_input[gp].g_unit.u_input.iu_credit_q[gv];
+              wire front_valid =
+                  u_router.g_input[gp].g_unit.u_input.g_vc[gv].g_buf.u_buf.g_front.ff_valid_q;
+
+              // the registered front valid is a state bit of its own, so induction needs its link
+              // to the count
+              fv_front_valid :
+              assert property (@(posedge clk) !rst_n || front_valid == (stored != 0));
 
               fv_upstream_credit :
               assert property (@(posedge clk) !rst_n ||

@@ -6,7 +6,10 @@ module bn_fifo_chk #(
     input logic clk,
     input logic rst_n,
     input logic ff_push,
+    input logic [WIDTH-1:0] ff_din,
     input logic ff_pop,
+    input logic [WIDTH-1:0] ff_dout,
+    input logic [WIDTH-1:0] ff_oldest,
     input logic ff_valid,
     input logic ff_full,
     input logic [CNT_W-1:0] ff_count
@@ -55,6 +58,52 @@ module bn_fifo_chk #(
   ))
   else $error("bn_fifo_chk: count did not follow push and pop");
 
+  // reference copy of the stored entries, oldest at ref_rd
+  logic [WIDTH-1:0] ref_mem[DEPTH];
+  int ref_wr;
+  int ref_rd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_wr <= 0;
+      ref_rd <= 0;
+    end else begin
+      if (push_taken) begin
+        ref_mem[ref_wr] <= ff_din;
+        ref_wr <= (ref_wr + 1) % DEPTH;
+      end
+      if (pop_taken) ref_rd <= (ref_rd + 1) % DEPTH;
+    end
+  end
+
+  // order
+  a_front_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ff_valid |-> ff_dout === ref_mem[ref_rd])
+  else
+    $error(
+        "bn_fifo_chk: front %h is not the oldest entry %h",
+        $sampled(
+            ff_dout
+        ),
+        $sampled(
+            ref_mem[ref_rd]
+        )
+    );
+
+  // the registered front bits against the array entry under the read pointer
+  a_front_register :
+  assert property (@(posedge clk) disable iff (!rst_n) ff_valid |-> ff_dout === ff_oldest)
+  else
+    $error(
+        "bn_fifo_chk: registered front %h differs from the stored entry %h",
+        $sampled(
+            ff_dout
+        ),
+        $sampled(
+            ff_oldest
+        )
+    );
+
 endmodule
 
 bind bn_fifo bn_fifo_chk #(
@@ -65,7 +114,10 @@ bind bn_fifo bn_fifo_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .ff_push(ff_push),
+    .ff_din(ff_din),
     .ff_pop(ff_pop),
+    .ff_dout(ff_dout),
+    .ff_oldest(ff_dout_sel),
     .ff_valid(ff_valid),
     .ff_full(ff_full),
     .ff_count(ff_count)

@@ -13,6 +13,8 @@ module bn_fifo (
   parameter WIDTH = 8;
   parameter DEPTH = 4;
   parameter CNT_W = 3;
+  // low bits of the oldest entry kept in flops beside the array, below WIDTH
+  parameter FRONT_W = 0;
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer LAST_INDEX = DEPTH - 1;
@@ -38,16 +40,18 @@ module bn_fifo (
   reg [PTR_W-1:0] ff_rd_ptr_q;
   reg [CNT_W-1:0] ff_count_q;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // with a registered front the low bits of the select are read by the checker only
   reg [WIDTH-1:0] ff_dout_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
   integer entry;
 
   wire ff_wr_en;
   wire ff_rd_en;
+  wire [PTR_W-1:0] ff_rd_next;
 
-  assign ff_valid = (ff_count_q != CNT_ZERO);
   assign ff_full  = (ff_count_q == CNT_FULL);
   assign ff_count = ff_count_q;
-  assign ff_dout  = ff_dout_sel;
 
   // read select over the built entries only, so a depth that is not a power of two never reads
   // past the end of the array
@@ -59,8 +63,9 @@ module bn_fifo (
   end
 
   // an illegal push or pop is dropped so that the stored entries stay intact
-  assign ff_wr_en = ff_push & (~ff_full | ff_pop);
-  assign ff_rd_en = ff_pop & ff_valid;
+  assign ff_wr_en   = ff_push & (~ff_full | ff_pop);
+  assign ff_rd_en   = ff_pop & ff_valid;
+  assign ff_rd_next = (ff_rd_ptr_q == PTR_LAST) ? PTR_FIRST : ff_rd_ptr_q + 1'b1;
 
   // pointers and count
   always @(posedge clk or negedge rst_n) begin
@@ -74,7 +79,7 @@ module bn_fifo (
       end
 
       if (ff_rd_en) begin
-        ff_rd_ptr_q <= (ff_rd_ptr_q == PTR_LAST) ? PTR_FIRST : ff_rd_ptr_q + 1'b1;
+        ff_rd_ptr_q <= ff_rd_next;
       end
 
       if (ff_wr_en & ~ff_rd_en) begin
@@ -91,5 +96,50 @@ module bn_fifo (
       ff_mem_q[ff_wr_ptr_q] <= ff_din;
     end
   end
+
+  // registered front
+  generate
+    if (FRONT_W > 0) begin : g_front
+      reg ff_valid_q;
+      reg [FRONT_W-1:0] ff_front_q;
+      reg [FRONT_W-1:0] ff_second_sel;
+      integer slot;
+      wire ff_more;
+      wire ff_front_load;
+
+      // the entry behind the front is selected from the pointer flops, so a pop only steers the
+      // load and the array read stays off the paths that start at the front
+      always @(*) begin
+        ff_second_sel = {FRONT_W{1'b0}};
+        for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+          ff_second_sel = ff_second_sel |
+              ({FRONT_W{ff_rd_next == slot[PTR_W-1:0]}} & ff_mem_q[slot][FRONT_W-1:0]);
+        end
+      end
+
+      assign ff_more = (ff_count_q != CNT_ZERO) & (ff_count_q != CNT_ONE);
+      assign ff_front_load = ff_rd_en | (ff_push & ~ff_valid_q);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ff_valid_q <= 1'b0;
+        end else begin
+          ff_valid_q <= ff_wr_en | ff_more | (ff_valid_q & ~ff_rd_en);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (ff_front_load) begin
+          ff_front_q <= ff_more ? ff_second_sel : ff_din[FRONT_W-1:0];
+        end
+      end
+
+      assign ff_valid = ff_valid_q;
+      assign ff_dout  = {ff_dout_sel[WIDTH-1:FRONT_W], ff_front_q};
+    end else begin : g_plain
+      assign ff_valid = (ff_count_q != CNT_ZERO);
+      assign ff_dout  = ff_dout_sel;
+    end
+  endgenerate
 
 endmodule

@@ -163,10 +163,12 @@ module bn_input_unit (
 
         /* verilator lint_off PINCONNECTEMPTY */
         // occupancy is bounded by the upstream credits, so full and count stay open
+        // head, tail, epoch and lookahead sit in front flops, so allocation starts from registers
         bn_fifo #(
-            .WIDTH(ENTRY_W),
-            .DEPTH((v % NUM_VCC == RSP_CLASS) ? VC_DEPTH_RSP : VC_DEPTH),
-            .CNT_W(VC_CNT_W)
+            .WIDTH  (ENTRY_W),
+            .DEPTH  ((v % NUM_VCC == RSP_CLASS) ? VC_DEPTH_RSP : VC_DEPTH),
+            .CNT_W  (VC_CNT_W),
+            .FRONT_W(ENTRY_LA_HI + 1)
         ) u_buf (
             .clk(clk),
             .rst_n(rst_n),
