@@ -133,6 +133,15 @@ flit is routed by the bank of its own epoch, that nothing arrives on a VC withou
 retired vertical link, that credit counters stay within their depth, that the switch is never
 broadcast while any tile holds a flit, and the FIFO and handshake rules.
 
+Beside these, ``bn_link_chk`` balances the credits of every mesh link and of the injection and
+ejection links of every node: for each VC, the sender's credits, the flit granted to the link, the
+flit on it, the receiver's input register and buffer and the credits on their way back add up to
+the buffer depth. ``bn_mcast_chk`` follows one accepted snoop at a time, taken in turn from every
+source and matched by source, tag and address, and asserts that no node outside its mask gets a
+copy, that no node gets two, that every masked node has its copy once the network is idle, and that
+no followed snoop is outstanding when the tables switch. ``bn_noc_chk`` also asserts that every link
+into a tile is empty at the switch.
+
 Proofs
 ------
 
@@ -140,9 +149,13 @@ Proofs
 unbounded by PDR) and on router 0 of the 2x2x2 mesh with the flit payload cut to the fields that
 routing reads (credit range and VC legality unbounded by k-induction, bank selection at depth 9,
 branch masks that partition the routing mask at depth 8). ``make formal-mesh`` runs the 2x2x2 mesh
-jobs outside CI: the drain job checks that no switch happens while a flit exists, and the multicast
-job checks exactly-once delivery of one injected snoop. ``formal/README.rst`` lists what each job
-cuts and the concurrent assertion that carries each property in simulation.
+jobs outside CI, because reading the mesh alone takes 6 to 10 minutes per job. The multicast jobs
+check exactly-once delivery of one snoop from a free source with a free mask, at depth 24 without
+receive stalls and at depth 28 with up to four, each bound being the last cycle in which the
+zero-load delivery deadline (plus one cycle per stall) is checked. The drain jobs check that no
+switch happens while a flit exists. ``formal/README.rst`` gives each job's bound and the reason for
+it, its partner job that shows the bound is long enough, what each job cuts, and the concurrent
+assertion that carries each property in simulation.
 
 Mutants
 -------
@@ -153,7 +166,9 @@ fixed list. ``make mutants`` applies each one to a copy of the tree and runs the
 row. A fault counts as caught only when the testbench's own checks, a bound assertion or the cycle
 watchdog fail it. A build error or a time-out is not a catch. Faults that no test can see are proved
 equivalent with eqy (``dv/mutants/eqy``), and at most two may be waived with their reason in
-``dv/mutants/waived.txt``.
+``dv/mutants/waived.txt``, which is absent while no fault is waived. M22, which drops the serial
+queue from the NI's busy term, is caught by ``bn_mcast_chk`` in ``worked_example``: in SERIAL mode
+the mesh reads idle while copies of a snoop are still to be sent.
 
 Coverage
 --------

@@ -70,7 +70,7 @@ run_mutant() {
     verdict="KILLED by $test"
   elif ! builds "$copy" "$file_list" "$top"; then
     verdict="NOBUILD"
-  elif [ $status -ne 0 ] && grep -q -i 'assert' "$copy/run.log"; then
+  elif [ $status -ne 0 ] && grep -q -i -E 'assert|bn_[a-z_]+_chk: ' "$copy/run.log"; then
     verdict="KILLED by $test (assertion)"
   else
     verdict="NOVERDICT $test (exit $status, see run.log)"
