@@ -67,8 +67,9 @@ for the plan, its fix and the test or check that covers it. Test names are those
    * - 8
      - No area budget. A flat synthesis of the full mesh (about 3.2M cells) is likely to fail.
      - serious
-     - Synthesis works one router variant at a time.
-     - ``make synth-router``
+     - Synthesis works one tile at a time, then the top with the tiles as black boxes. The mesh
+       came out at about 7.1M cells, because each buffered bit takes about 3.6 cells.
+     - ``make synth-router``, ``make synth``
    * - 9
      - A line RSP can be presented only when its tail arrives, so ``4H + 4`` cannot hold for it.
      - minor
@@ -96,7 +97,8 @@ for the plan, its fix and the test or check that covers it. Test names are those
      - Same-cycle meetings on one register have no stated outcome.
      - minor
      - doc/interface.rst states each outcome.
-     - ``err_same_cycle``, controller unit test
+     - ``err_same_cycle``, ``go_in_change`` (a GO or shadow write landed in every change state
+       and next to DONE), controller unit test
    * - 14
      - In column-partition mode node 22 holds its SNP receive ready low while snoops A and B sit in
        its phase-2 ejection buffer. TREE and GO follow. A flag that covers only the phase-1 ejection

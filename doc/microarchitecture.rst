@@ -212,10 +212,10 @@ Synthesis
 Router area
 ~~~~~~~~~~~
 
-The interior router (node 21) synthesizes to 117,748 cells at 2.777 ns against the ASAP7 slow
+The interior router (node 21) synthesizes to 119,663 cells at 2.777 ns against the ASAP7 slow
 corner (``make synth-router``). The table splits a second synthesis of the same router in which
 every unit is kept as a module (run ``router_units`` of ``make synth``). Kept borders stop
-optimization across units, so that run comes out at 123,175 cells.
+optimization across units, so that run comes out at 124,574 cells.
 
 .. list-table::
    :header-rows: 1
@@ -224,42 +224,42 @@ optimization across units, so that run comes out at 123,175 cells.
      - modules
      - cells
      - share
-   * - VC buffers (44 buffers, 27,324 bits)
+   * - VC buffers (44 buffers, 27,324 bits) with their front flops
      - ``bn_fifo``
-     - 98,204
-     - 79.7%
+     - 99,560
+     - 79.9%
    * - input registers, residual port sets, traversal registers and credit return
      - ``bn_input_unit`` without its buffers
-     - 11,080
-     - 9.0%
+     - 11,096
+     - 8.9%
    * - crossbar and output
      - ``bn_output_unit`` without its route sets
-     - 9,280
-     - 7.5%
+     - 9,189
+     - 7.4%
    * - route sets
      - ``bn_route_set``
      - 2,624
      - 2.1%
    * - allocation
      - ``bn_alloc``, ``bn_rr_arb``
-     - 1,947
+     - 1,940
      - 1.6%
-   * - other
+   * - router top level and the rest
      - ``bn_router``
-     - 40
-     - 0.0%
+     - 165
+     - 0.1%
    * - total
-     -
-     - 123,175
+     - 
+     - 124,574
      - 100%
 
-The route configuration (``bn_route_cfg``) sits beside the router in the tile and takes 1,798 cells
-in tile 21 (``make synth``).
+The route configuration (``bn_route_cfg``) sits beside the router in the tile and takes 1,881
+cells in tile 21 (``make synth``).
 
 The plan estimated about 75,000 cells for a router with the same 27 kbit of buffers. Each stored bit
 takes about 3.6 cells instead, because the library's small flip-flops (``DFFHQNx1``) have no enable
 and only an inverted output. Every bit needs a flip-flop, an inverter and about 1.5 multiplexer cells
-for the hold path and the read select, so the buffers alone come to 98,204 cells.
+for the hold path and the read select, so the buffers alone come to 99,560 cells.
 
 Full mesh
 ~~~~~~~~~
@@ -286,24 +286,24 @@ serve layout.
      - worst setup slack (ps)
    * - router
      - 64
-     - 5,858,425
-     - 857,463
-     - -36.0
+     - 5,862,413
+     - 864,434
+     - 166.8
    * - NI
      - 64
-     - 1,108,712
-     - 156,236
-     - 15.7
+     - 1,101,302
+     - 155,595
+     - -75.0
    * - route configuration
      - 64
-     - 79,051
-     - 12,834
-     - 419.1
+     - 78,627
+     - 12,820
+     - 346.9
    * - tile level (drain flag, constants on missing ports)
      - 64
      - 16,160
-     - 1,217
-     - 685.1
+     - 1,216
+     - 685.6
    * - controller (``bn_reconf``)
      - 1
      - 70,985
@@ -321,22 +321,20 @@ serve layout.
      - no timed path
    * - total
      - 65
-     - 7,134,074
-     - 1,038,263
-     - -36.0
+     - 7,130,228
+     - 1,044,578
+     - -75.0
 
 Tiles on tiers 1 and 2 have both vertical ports and are alike in size, and so are the tiles on tiers
-0 and 3, which have one. A router takes 63,639 cells in a corner of tier 0 and up to 122,482 in
-the middle of tier 1. Every tile meets its side of the links with at least 714.8 ps at its outputs
-and 1,364.9 ps at its inputs, and its side of the sideband paths with at least 109.1 ps. The top
-meets its side with at least 473.0 ps.
+0 and 3, which have one. A router takes 64,635 cells in a corner of tier 3 and up to 120,625 in the
+middle of tier 2. Every tile meets its side of the links with at least 715.2 ps at its outputs and
+1,344.1 ps at its inputs, and its side of the sideband paths with at least 116.1 ps. The top meets
+its side with at least 473.0 ps. Every router meets the clock, the worst by 166.8 ps (tile 36).
 
-Two routers miss the clock by the synthesis timing with ideal clocks: tile 34 by 36.0 ps and tile
-11 by 7.6 ps, both on a path from a VC read pointer into the write side of a VC buffer. The layout
-estimate of the same runs leaves them 14 ps and 25 ps. In 56 of the 64 tiles that estimate is set
-by an NI path into ``snp_tx_ready`` or ``rsp_tx_ready``, mostly from ``snp_tx_mask`` through
-injection arbitration. The NI's worst slack is 15.7 ps in tile 33, where the estimate leaves no
-margin at all.
+The NI misses the clock in one tile. In tile 55 the path from ``snp_tx_mask`` through the empty-mask
+test and the injection arbitration into ``snp_tx_ready`` arrives 75.0 ps late, because the agent
+port is given 30% of the period on each side and the path between them is combinational. The next
+worst NI is tile 59 at 16.8 ps.
 
 Synthesis joins the per-tile registers of the broadcast tree, which always hold equal values, so each
 of its outputs drives all 64 tiles from one register.

@@ -187,3 +187,15 @@ legal state reaches.
 The cover points of this plan are bound from ``dv/coverage`` or written in the checkers. The report
 lists each one as reached or unreached from the annotated sources, and a cover point with no data
 fails the run. An unreached cover point does not fail it and is listed in the README's known issues.
+
+Netlist checks
+--------------
+
+``make eq`` proves the synthesized netlists of the interior router and of the 2x2x2 mesh equal to
+their RTL with the equivalence checker, and ``make eq-routed`` does the same for the netlists that
+``make pnr`` writes. Both designs start from one reset cycle. ``make gate`` runs ``gate_mix`` on the
+synthesized 2x2x2 netlist with the cell models of the kit, four-state and from unknown values, under
+the same scoreboard as the RTL runs. A bound check (``dv/gate/bn_gate_known_chk.sv``) asserts that
+every send ready, receive valid and ``pready`` is low from reset until the second rising edge after
+its release, and that these and ``pslverr`` are known in every cycle after it. These runs stay
+outside CI, and the README gives their results.

@@ -44,56 +44,87 @@ The specification is in `doc/`: `interface.rst` (ports, messages, timing, regist
 | folder | contents |
 |---|---|
 | `rtl/` | Verilog-2005 RTL, file lists (`bn_noc.f`, `checkers.f`), includes, bound checkers, lint waivers |
-| `dv/` | reference model, top-level testbench and tests, unit testbenches, mutants, coverage |
+| `dv/` | reference model, top-level testbench and tests, unit testbenches, gate-level wrapper, mutants, coverage |
 | `model/` | Murphi model of the drain protocol (`make model`, outside CI) |
 | `formal/` | SymbiYosys jobs and their wrapper modules |
-| `syn/` | timing constraints |
-| `tools/` | everything specific to the simulator and synthesis tools, see `tools/README.rst` |
+| `syn/` | synthesis and layout constraints, the layout configuration for the stock OpenROAD flow and the check of its reports |
+| `tools/` | everything specific to the simulator, synthesis, layout and equivalence tools, see `tools/README.rst` |
 | `sw/` | register header |
 
 ## Running
 
-The test command is `make lint test elab mutants formal coverage`, which `.ci/run` calls after checking the tools it needs.
+The test command is `make lint test elab mutants formal coverage`, which `.ci/run` runs after
+checking the tools it needs. It runs lint, elab and formal one after another beside test, mutants
+and coverage, with one job slot per core and at most one per 5 GB of memory (`JOBS` overrides it),
+and prints each target's log, exit status and run time.
 
-| target | what it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped file lists |
-| `make test` | every unit testbench and every run of `dv/tests/top_tests.txt` on the simulator |
-| `make elab` | synthesis lint of the whole design at both sizes (no latch, loop, undriven or multiply driven net) |
-| `make synth-router` | synthesis of the interior router (node 21) at 2.777 ns against the ASAP7 slow corner |
-| `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test |
-| `make formal` | SymbiYosys proofs of the allocator and one router |
-| `make formal-mesh` | SymbiYosys proofs on the 2x2x2 mesh (outside CI) |
-| `make coverage` | line and branch coverage of `rtl/` and the plan's cover points under Verilator, failing below 90% |
-| `make model` | the drain protocol model (outside CI) |
+| target | what it does | in CI |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped file lists | yes |
+| `make test` | every unit testbench and every run of `dv/tests/top_tests.txt` on the simulator | yes |
+| `make elab` | synthesis lint of the whole design at both sizes (no latch, loop, undriven or multiply driven net) | yes |
+| `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test | yes |
+| `make formal` | SymbiYosys proofs of the allocator and one router | yes |
+| `make coverage` | line and branch coverage of `rtl/` and the plan's cover points under Verilator, failing below 90% | yes |
+| `make synth-router` | synthesis of the interior router (node 21) at 2.777 ns against the ASAP7 slow corner | no |
+| `make synth` | synthesis of the 4x4x4 mesh, each of the 64 tiles alone and then the top with the tiles as black boxes | no |
+| `make pnr` | layout of the interior router and of the whole 2x2x2 mesh under the stock OpenROAD flow, checked by `syn/check_layout.py` | no |
+| `make eq`, `make eq-routed` | equivalence of the synthesized, or the routed, router and 2x2x2 mesh with their RTL | no |
+| `make gate` | `gate_mix` on the synthesized 2x2x2 netlist, four-state from X, with the check that control outputs are known after reset | no |
+| `make formal-mesh` | SymbiYosys proofs on the 2x2x2 mesh | no |
+| `make model` | the drain protocol model | no |
+
+`make synth` works tile by tile because a flat run would hold over 7M cells. Links and sideband
+paths are split at the tile boundary, 30% of the period for the sender's clock-to-output delay and
+wire and 70% for the receiver, in `syn/bn_tile.sdc` and `syn/bn_noc.sdc`, and each run times its
+own side. `make pnr` lays out both designs whole, because the 2x2x2 mesh is the reduced size of the
+block. Its port delays count from the clock's arrival at a register of the block, since the
+neighbours and agents sit on the same clock tree (`syn/bn_layout.sdc`).
 
 ## Measured results
 
+All figures below were measured on the current RTL unless the row says otherwise.
+
 | target | requirement | measured | make target |
 |---|---|---|---|
-| zero-load unicast latency | exactly 4H + 4, every pair | exactly 4H + 4 for all 4,096 pairs, REQ and single-flit RSP | `make test` (`latency_pairs`) |
+| zero-load unicast latency | exactly 4H + 4, every pair | exactly 4H + 4 for all 4,096 pairs, for REQ and for single-flit RSP; line RSPs 4H + 8 | `make test` (`latency_pairs`) |
 | accepted throughput, uniform random single-flit unicast | at least 0.30 flits/node/cycle | 0.671 | `make test` (`throughput`) |
-| 64-destination tree broadcast at zero load | within 48 cycles | 40 cycles from every source (reset map) | `make test` (`broadcast`) |
-| resume after GO at 0.10 flits/node/cycle, 10% multicast | within 600 cycles | 88 cycles worst | `make test` (`mode_changes`) |
-| interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +152.9 ps, 117,748 cells | `make synth-router` |
-| unit and top-level tests | all pass | 7 unit testbenches and 36 top-level runs pass | `make test` |
-| deliberate one-line test bugs | every one caught, proved equivalent or waived (at most two) | 30 rows: 26 caught, 3 proved equivalent, 1 waived (M22, reason in `dv/mutants/waived.txt`) | `make mutants` |
+| 64-destination tree broadcast at zero load | within 48 cycles | 40 cycles from every source (reset map), 40 with column 6 riding column 7; a map with every column on column 0 takes 64, reported | `make test` (`broadcast`, `retire_column`) |
+| resume after GO at 0.10 flits/node/cycle, 10% multicast | within 600 cycles | 88 cycles worst over 13 changes | `make test` (`mode_changes`) |
+| unit and top-level tests | all pass | 7 unit testbenches and 40 top-level runs pass | `make test` |
+| deliberate one-line test bugs | every one caught, proved equivalent or waived (at most two) | 30 rows: 27 caught, 3 proved equivalent, none waived (M22 by the snoop delivery checker) | `make mutants` |
 | proofs on one router | pass | allocator and router flow unbounded, router banks at depth 9, branch marks at depth 8 | `make formal` |
-| proofs on the 2x2x2 mesh | pass | drain at depth 44 passes, multicast delivery undecided (see known issues) | `make formal-mesh` |
-| line and branch coverage of `rtl/` | at least 90% | 100% of lines and branches (682 of 682 line points, 346 of 346 branches) after the exclusions of `dv/coverage/exclusions.txt`, at 2x2x2; 49 of 51 cover points | `make coverage` |
-| CI run (`make lint test elab mutants formal coverage`) | an aim of 30 minutes | 25 minutes on an idle machine (`make test` 12 minutes with three jobs) | `.ci/run` |
+| proofs on the 2x2x2 mesh | pass | multicast delivery passes at depth 24 (501 s); with up to four receive stalls it passed at depth 28 before the registered buffer front, and the reach jobs failed where they must; the deep drain job is undecided (see known issues) | `make formal-mesh` |
+| line and branch coverage of `rtl/` | at least 90% | 98.9% of line points (3,087 of 3,122) and 99.9% of branch points (4,249 of 4,252), each parameter set counted, at 2x2x2; 51 of 51 cover points | `make coverage` |
+| CI run | an aim of 30 minutes | 2,570 s with 3 job slots and 1,847 s with 4, each on a machine that was also running synthesis, layout or proofs (see known issues) | `.ci/run` |
+| interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +433.1 ps, 119,663 cells, 17,735 µm² | `make synth-router` |
+| 4x4x4 mesh at 2.777 ns, slow corner | no negative slack | -75.0 ps in the NI of tile 55 (see known issues); every router +166.8 ps or more, controller +1,112.6 ps, top +473.0 ps; 7,130,228 cells, 1,044,578 µm²; 51 minutes | `make synth` |
+| layout of the interior router (node 21) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 129,700 cells, 52.8% utilization, WC setup +1,067.2 ps and hold +75.6 ps, BC setup +1,525.8 ps and hold +34.4 ps, 0 DRC violations, 0 unrouted nets, 466 s | `make pnr` |
+| layout of the 2x2x2 mesh | as above | passes: 658,956 cells, 52.6% utilization, WC setup +387.8 ps and hold +37.0 ps, BC setup +749.0 ps and hold +22.0 ps, 0 DRC violations, 0 unrouted nets, 1,351 s | `make pnr` |
+| equivalence of the interior router with its RTL | proved | synthesized netlist proved equal (127 s), routed netlist proved equal (80 s) | `make eq-router`, `make eq-routed` |
+| equivalence of the 2x2x2 mesh with its RTL | proved | undecided: no answer within the 3,600 s budget on the synthesized netlist (see known issues) | `make eq-noc` (before the registered buffer front) |
+| synthesized 2x2x2 netlist from X | passes one top-level test, control outputs known after reset | passes `gate_mix` (443 sends, 793 of 793 copies delivered, a GO under traffic, link counters against the model) four-state from X, and every send ready, receive valid, `pready` and `pslverr` is known from the cycle after reset release; 4.8 minutes with synthesis | `make gate` |
 | drain protocol model | no error | no error and liveness holds in 132,314 states | `make model` |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| Verilator cannot build or lint the whole 4x4x4 mesh | It runs out of memory (above 9 GB), so `make lint` lints the 2x2x2 mesh, one interior and one corner tile at 4x4x4 and the router, and slang lints both whole meshes. `make lint-mesh` runs the whole-mesh lint outside CI. |
-| The router is larger than the plan's estimate | 117,748 cells against about 75,000 in the plan, mostly VC buffers in flops. |
-| The router's synthesis margin is small | The worst path runs from a VC read pointer through allocation into another input's traversal register, with 152.9 ps of slack before layout. |
-| The 2x2x2 multicast proof is undecided | `noc_mcast` of `make formal-mesh` had reached step 21 of 24 with no failure when it was stopped after 20 minutes. The drain proof passes at depth 44, and a switch with traffic in flight first becomes reachable at frame 41, so its margin is small. |
-| Some proved properties have no concurrent SVA twin | The credit balance of the router job and the mesh delivery properties are checked by the scoreboard in simulation but not yet as bound assertions. |
-| The same-cycle drain argument for M22 rests on reasoning | The waived mutant weakens the NI's busy term. No port-level test distinguishes it and the mesh is too large for an equivalence proof. |
-| Coverage runs at 2x2x2 only | Verilator cannot build the whole 4x4x4 testbench in usable time and memory (10.8 GB and over an hour), so `make coverage` runs the unit testbenches and the top-level tests at 2x2x2. `worked_example`, `cp_cases` and `retire_column` need 4x4x4 node IDs and are left out of it. |
-| Two cover points are not reached | A GO during the LOAD and SWITCH states (`c_go_in_load`, `c_go_in_switch`), which last a few cycles each. |
-| Not built yet | Full-mesh synthesis (`make synth`), layout (`make pnr`), equivalence and gate-level runs. |
+| The NI's snoop send path misses the clock in one tile of the full mesh | In tile 55 the path from `snp_tx_mask` through the empty-mask test and the injection arbitration into `snp_tx_ready` is 75.0 ps late (`make synth`), so `make synth` exits 1. The agent port gets 30% of the period on each side and the path between them is combinational. The same path is the worst of the 2x2x2 layout and of the layout estimate in most tiles. The ports must change so that the send readies no longer depend on the mask, without adding latency from acceptance. |
+| Equivalence of the 2x2x2 mesh is undecided | Two runs on the synthesized netlist (598k cells) ended without an answer: one without a named reset after 2,609 s, one with the reset named at its 3,600 s budget. The routed 2x2x2 netlist was not checked. The router alone is proved equal in both forms. |
+| Most mesh proofs predate the registered buffer front | Of `make formal-mesh`, only `noc_mcast` was rerun after each VC buffer's front fields moved into flops. The other mesh jobs were last run before that change. The router proofs of `make formal` were rerun after it. |
+| The deep drain proof is undecided | `noc_drain_deep` (bound 72, with RSP lines) finished cycles 0 to 40 in 40 s, but cycle 41, the first in which a switch is possible, did not finish in 11 minutes, so `make formal-mesh` fails on it. `noc_drain` at depth 44 passed with the earlier wrapper and was not rerun after the wrapper's changes, which keep the logic. |
+| Mesh proofs stay outside CI | Reading the 2x2x2 mesh takes 6 to 10 minutes per job before any proof starts. |
+| The epoch-table rule is proved at the router only | The mesh multicast jobs issue no GO, so "no flit is routed by another epoch's table" rests on `router_bank` and on `bn_router_chk.a_own_bank` and `a_own_port` in every router in simulation. |
+| Some proved properties have no concurrent twin | `fv_other_classes_quiet` of the multicast job and `fv_own_column`, an environment rule of the router jobs. `fv_switch_delivered` has a partial twin (`bn_mcast_chk.a_mcast_done_at_switch`). |
+| The snoop delivery checker follows one snoop at a time | `bn_mcast_chk` follows one accepted snoop at a time, in turn over the sources, and stops following one whose source sends the same tag and address again. |
+| Verilator cannot build or lint the whole 4x4x4 mesh | It runs out of memory (above 9 GB), so `make lint` lints the 2x2x2 mesh, one interior and one corner tile, the controller and both trees at 4x4x4 and the router, and slang lints both whole meshes. `make lint-mesh` runs the whole-mesh lint outside CI. |
+| Coverage runs at 2x2x2 only | Verilator cannot build the whole 4x4x4 testbench in usable time and memory. `worked_example`, `cp_cases` and `retire_column` need 4x4x4 node IDs and are left out, so the credit reset of a retired vertical link in `bn_output_unit.v` is not covered. |
+| `go_in_change` sweeps fewer delays at 4x4x4 | At 4x4x4 it lands writes only next to each state change (`+SWEEP=short`) to stay within the test time-out. The full sweep runs at 2x2x2. |
+| The CI time was not measured on an idle machine | Both full runs of `.ci/run` shared the machine with synthesis, layout or proofs: 1,847 s with 4 job slots and 2,570 s with 3. |
+| A 4x4x4 simulation takes 3 to 4 GB | `.ci/run` sizes its job slots by memory. On a machine that is also running synthesis or layout, a test can run out of memory or past its 600 s time-out. |
+| Synthesis joins the broadcast tree's per-tile registers | Each output of the broadcast tree drives all 64 tiles from one register (+674.1 ps at synthesis). A layout of the full mesh may need them kept apart. |
+| The router is larger than the plan's estimate | 119,663 cells against about 75,000 in the plan, because each buffered bit takes about 3.6 cells (doc/microarchitecture.rst). |
+| The router testbench prints errors before reset | `dv/unit/router` prints 40 "credit beyond the buffer depth" lines at cycle 0, before reset ends, and still passes. |
+| Equivalence is proved from reset | The equivalence jobs start both designs from one reset cycle. |
+| Not built yet | Layout of the full 4x4x4 mesh, and a gate-level run of a routed netlist. |
