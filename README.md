@@ -110,7 +110,7 @@ All figures below were measured on the current RTL unless the row says otherwise
 
 | issue | reason |
 |---|---|
-| The NI's snoop send path misses the clock in one tile of the full mesh | In tile 55 the path from `snp_tx_mask` through the empty-mask test and the injection arbitration into `snp_tx_ready` is 75.0 ps late (`make synth`), so `make synth` exits 1. The agent port gets 30% of the period on each side and the path between them is combinational. The same path is the worst of the 2x2x2 layout and of the layout estimate in most tiles. The ports must change so that the send readies no longer depend on the mask, without adding latency from acceptance. |
+| The NI's snoop send path misses the clock in one tile of the full mesh | In tile 55 the path from `snp_tx_mask` through the empty-mask test and the injection arbitration into `snp_tx_ready` is 75.0 ps late (`make synth`), so `make synth` exits 1. The agent port gets 30% of the period on each side and the path between them is combinational. The same path sets the layout estimate in most tiles and was the worst path of an earlier 2x2x2 layout. The ports must change so that the send readies no longer depend on the mask, without adding latency from acceptance. |
 | Equivalence of the 2x2x2 mesh is undecided | Two runs on the synthesized netlist (598k cells) ended without an answer: one without a named reset after 2,609 s, one with the reset named at its 3,600 s budget. The routed 2x2x2 netlist was not checked. The router alone is proved equal in both forms. |
 | Most mesh proofs predate the registered buffer front | Of `make formal-mesh`, only `noc_mcast` was rerun after each VC buffer's front fields moved into flops. The other mesh jobs were last run before that change. The router proofs of `make formal` were rerun after it. |
 | The deep drain proof is undecided | `noc_drain_deep` (bound 72, with RSP lines) finished cycles 0 to 40 in 40 s, but cycle 41, the first in which a switch is possible, did not finish in 11 minutes, so `make formal-mesh` fails on it. `noc_drain` at depth 44 passed with the earlier wrapper and was not rerun after the wrapper's changes, which keep the logic. |
