@@ -113,6 +113,8 @@ valid and ready are both high. The rules are the usual ones:
 * Once a sender raises valid it keeps valid high and its fields unchanged until the transfer. This
   holds for the agent on the send ports and for the NI on the receive ports.
 * Ready may depend on valid. Valid never depends on ready.
+* ``snp_tx_ready`` depends on no field of the snoop: not on its mask, tag or address. A snoop whose
+  mask is empty or lies outside the mesh waits for ready like any other snoop.
 * An agent accepts received messages without waiting for any of its own sends to be accepted. It may
   hold a receive ready low for any time, but traffic that needs that port (and an epoch change) waits
   for it.

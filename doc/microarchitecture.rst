@@ -146,6 +146,12 @@ head and four body flits, ``line[127:0]`` first. Snoops leave by the running mod
 TREE, as one single-destination copy per mask bit (lowest ID first) in SERIAL, and through the
 multicast planner in COLUMN_PARTITION.
 
+The snoop send ready is taken from the running mode's path (the planner's first stage, the
+serializer, or the arbiter's SNP grant in TREE) and never from the mask, so the path from the agent's
+mask ends at registers. A snoop with no destination in the mesh is taken in its turn: in TREE its
+grant is spent without a flit or a credit, and in the other modes it never enters the planner or the
+serializer. The NI logs EMPTY_MASK in the next cycle either way.
+
 The planner runs three pipeline stages and takes one multicast per cycle:
 
 1. Count destinations per partition and tier.

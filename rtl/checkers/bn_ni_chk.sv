@@ -141,6 +141,12 @@ module bn_ni_chk #(
       !rsp_tx_ready)
   else $error("bn_ni_chk: node %0d ready while stopped", NODE_ID);
 
+  // every injected snoop has a destination: one without any is taken and not sent
+  a_snoop_has_dst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ni_valid_lk && ni_vc_lk == VCC_SNP1 |-> flit_mask != 64'd0)
+  else $error("bn_ni_chk: node %0d injected a snoop with an empty mask", NODE_ID);
+
   // serial copies carry one destination
   a_serial_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) ni_serial_valid |-> $onehot(ni_serial_mask))

@@ -187,7 +187,10 @@ module bn_ni (
   wire [MASK_W-1:0] ni_snp_in_mask = snp_tx_mask & IN_MESH;
   wire ni_snp_empty = ~|ni_snp_in_mask;
   wire ni_snp_outside = |(snp_tx_mask & ~IN_MESH);
-  wire ni_snp_offer = ni_open & snp_tx_valid & ~ni_snp_empty;
+  // The send ready never looks at the mask: a snoop without a destination waits for its turn like
+  // any other, is taken and sends nothing.
+  wire ni_snp_offer = ni_open & snp_tx_valid;
+  wire ni_snp_work = ni_snp_offer & ~ni_snp_empty;
   wire [INFO_W-1:0] ni_snp_info = {rc_epoch, snp_tx_tag, snp_tx_addr};
 
   wire ni_plan_ready;
@@ -220,7 +223,7 @@ module bn_ni (
   ) u_planner (
       .clk           (clk),
       .rst_n         (rst_n),
-      .pl_in_valid   (ni_snp_offer & ni_mode_cp),
+      .pl_in_valid   (ni_snp_work & ni_mode_cp),
       .pl_in_ready   (ni_plan_ready),
       .pl_in_mask    (ni_snp_in_mask),
       .pl_in_part    (ni_part),
@@ -260,7 +263,7 @@ module bn_ni (
   ) u_serial (
       .clk           (clk),
       .rst_n         (rst_n),
-      .ni_load       (ni_snp_offer & ni_mode_serial),
+      .ni_load       (ni_snp_work & ni_mode_serial),
       .ni_load_ready (ni_serial_ready),
       .ni_load_mask  (ni_snp_in_mask),
       .ni_load_info  (ni_snp_info),
@@ -275,13 +278,14 @@ module bn_ni (
   wire ni_snp_direct = ni_snp_offer & ni_mode_tree & ~ni_serial_valid & ~ni_copy_valid;
   wire ni_snp_valid = ni_serial_valid | ni_copy_valid | ni_snp_direct;
   wire ni_snp_direct_grant = ni_snp_grant & ~ni_serial_valid & ~ni_copy_valid;
+  wire ni_snp_void = ni_snp_direct & ni_snp_empty;
   wire ni_copy_turn = ~ni_serial_valid & ni_copy_valid;
   wire [MASK_W-1:0] ni_copy_route = ONE_BIT << ni_copy_contact;
 
   assign ni_serial_take = ni_snp_grant & ni_serial_valid;
   assign ni_copy_take = ni_snp_grant & ni_copy_turn;
-  assign snp_tx_ready = ni_open & (ni_snp_empty | (ni_mode_cp ? ni_plan_ready :
-      ni_mode_serial ? ni_serial_ready : ni_snp_direct_grant));
+  assign snp_tx_ready = ni_open & (ni_mode_cp ? ni_plan_ready :
+      ni_mode_serial ? ni_serial_ready : ni_snp_direct_grant);
 
   wire [MASK_W-1:0] ni_snp_mask = ni_serial_valid ? ni_serial_mask :
       ni_copy_valid ? ni_copy_share : ni_snp_in_mask;
@@ -315,6 +319,7 @@ module bn_ni (
       .ni_req_addr     (req_tx_addr),
       .ni_snp_valid    (ni_snp_valid),
       .ni_snp_grant    (ni_snp_grant),
+      .ni_snp_void     (ni_snp_void),
       .ni_snp_mask     (ni_snp_mask),
       .ni_snp_route    (ni_snp_route),
       .ni_snp_contact  (ni_snp_contact),

@@ -11,6 +11,7 @@ module bn_ni_inject (
     ni_req_addr,
     ni_snp_valid,
     ni_snp_grant,
+    ni_snp_void,
     ni_snp_mask,
     ni_snp_route,
     ni_snp_contact,
@@ -65,6 +66,8 @@ module bn_ni_inject (
   // snoop: tree flit, serial copy or phase-1 copy
   input ni_snp_valid;
   output ni_snp_grant;
+  // the granted snoop has no destination: it is taken and no flit is sent
+  input ni_snp_void;
   input [MASK_W-1:0] ni_snp_mask;
   input [MASK_W-1:0] ni_snp_route;
   input [NODE_W-1:0] ni_snp_contact;
@@ -110,6 +113,7 @@ module bn_ni_inject (
   reg  [VC_CNT_W-1:0] ni_credit_q  [0:NUM_VCC-1];
   wire [ NUM_VCC-1:0] ni_credit_ok;
   wire [ NUM_VCC-1:0] ni_grant;
+  wire [ NUM_VCC-1:0] ni_sent;
 
   genvar v;
   generate
@@ -119,8 +123,8 @@ module bn_ni_inject (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ni_credit_q[v] <= FULL;
-        end else if (ni_grant[v] != rt_credit[v]) begin
-          ni_credit_q[v] <= ni_grant[v] ? ni_credit_q[v] - 1'b1 : ni_credit_q[v] + 1'b1;
+        end else if (ni_sent[v] != rt_credit[v]) begin
+          ni_credit_q[v] <= ni_sent[v] ? ni_credit_q[v] - 1'b1 : ni_credit_q[v] + 1'b1;
         end
       end
     end
@@ -157,6 +161,7 @@ module bn_ni_inject (
   assign ni_recycle_grant = ni_grant[VCC_SNP2];
   assign ni_rsp_grant = ni_grant[VCC_RSP] & ~ni_body_busy_q;
   assign ni_rsp_busy = ni_body_busy_q;
+  assign ni_sent = ni_grant & ~({{(NUM_VCC - 1) {1'b0}}, ni_snp_void} << VCC_SNP1);
   wire ni_body_grant = ni_grant[VCC_RSP] & ni_body_busy_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -227,7 +232,7 @@ module bn_ni_inject (
 
   // injection register, driven on its D side
   wire ni_rsp_head = ni_rsp_grant;
-  assign ni_valid_lk = |ni_grant;
+  assign ni_valid_lk = |ni_sent;
   assign ni_vc_lk = {
     1'b0, ni_grant[VCC_SNP2] | ni_grant[VCC_RSP], ni_grant[VCC_SNP1] | ni_grant[VCC_RSP]
   };
