@@ -23,14 +23,17 @@ FORMAL_MESH_JOBS := \
 
 .PHONY: formal formal-mesh
 
+# A mesh job holds about 3.5 GB, so FORMAL_MESH_PAR of them run side by side.
+FORMAL_MESH_PAR ?= 1
+
 formal: JOBS_LIST = $(FORMAL_JOBS)
+formal: FORMAL_PAR = 1
 formal-mesh: JOBS_LIST = $(FORMAL_MESH_JOBS)
+formal-mesh: FORMAL_PAR = $(FORMAL_MESH_PAR)
 formal-mesh: FORMAL_TIME_LIMIT = 1800
 
+# every job runs even when one fails, and the target fails if any did
 formal formal-mesh:
 	@mkdir -p $(FORMAL_DIR)
-	@failed=0; \
-	for job in $(JOBS_LIST); do \
-	  formal/run_job.sh formal/$${job%%:*}.sby $${job##*:} $(FORMAL_DIR) $(FORMAL_TIME_LIMIT) || failed=1; \
-	done; \
-	exit $$failed
+	@printf '%s\n' $(JOBS_LIST) | xargs -P $(FORMAL_PAR) -I @ sh -c \
+	  'job=@; formal/run_job.sh formal/$${job%%:*}.sby $${job##*:} $(FORMAL_DIR) $(FORMAL_TIME_LIMIT)'
