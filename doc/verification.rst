@@ -139,8 +139,12 @@ flit on it, the receiver's input register and buffer and the credits on their wa
 the buffer depth. ``bn_mcast_chk`` follows one accepted snoop at a time, taken in turn from every
 source and matched by source, tag and address, and asserts that no node outside its mask gets a
 copy, that no node gets two, that every masked node has its copy once the network is idle, and that
-no followed snoop is outstanding when the tables switch. ``bn_noc_chk`` also asserts that every link
-into a tile is empty at the switch.
+no followed snoop is outstanding when the tables switch. ``bn_deliver_chk`` counts, per class, the
+copies accepted at the send ports (one per node of a snoop's mask inside the mesh, none for a
+dropped send) and the copies taken at the receive ports, and asserts that no receive port shows
+more messages than are on their way and that every accepted copy waits at or has passed its
+receive port when the tables switch. ``bn_noc_chk`` also asserts that every link into a tile is
+empty at the switch.
 
 Proofs
 ------

@@ -10,3 +10,4 @@ rtl/checkers/bn_reconf_chk.sv
 rtl/checkers/bn_link_chk.sv
 rtl/checkers/bn_noc_chk.sv
 rtl/checkers/bn_mcast_chk.sv
+rtl/checkers/bn_deliver_chk.sv
