@@ -14,9 +14,12 @@ cd "$(dirname "$0")"
 
 # The planner's functions are read as automatic, because the formal front end
 # shares the variables of a static function between generate copies.
+# Jobs running side by side share the copy, so it is replaced by a rename, never rewritten in place.
 mkdir -p "$out_dir/planner"
+planner_copy=$(mktemp "$out_dir/planner/.bn_mc_planner.XXXXXX")
 sed -E 's/^(\s*)function (\[|integer)/\1function automatic \2/' \
-  ../rtl/ni/bn_mc_planner.v >"$out_dir/planner/bn_mc_planner.v"
+  ../rtl/ni/bn_mc_planner.v >"$planner_copy"
+mv -f "$planner_copy" "$out_dir/planner/bn_mc_planner.v"
 
 start=$(date +%s)
 timeout "$time_limit" sby -f -d "$out_dir/$job" "$(basename "$sby_file")" "$task" \
