@@ -122,18 +122,21 @@ slot() {
 
 start=$SECONDS
 
-# The mesh builds come first, one at a time with every slot compiling, because each is one long
-# build. Each unit testbench is then built and run in a slot of its own, and the top-level runs
-# fill the remaining slots.
+# Each mesh build takes a slot of its own, compiling on every slot's share of the cores, beside the
+# unit testbenches, which are each built and run in a slot. The top-level runs fill the slots once
+# their mesh is built.
 variants=()
 for variant in "${!variant_options[@]}"; do
   if [[ " ${top_variants[*]} " == *" $variant "* ]]; then
     variants+=("$variant")
   fi
 done
+mesh_builds=()
 for variant in $(printf '%s\n' "${variants[@]}" | sort); do
+  slot
   # shellcheck disable=SC2086
-  build "$variant" tb_top "$jobs_max" ${variant_options[$variant]} "${top_sources[@]}"
+  build "$variant" tb_top "$jobs_max" ${variant_options[$variant]} "${top_sources[@]}" &
+  mesh_builds+=($!)
 done
 for file_list in dv/unit/*/tb_*.f; do
   [[ -e "$file_list" ]] || continue
@@ -145,6 +148,7 @@ for file_list in dv/unit/*/tb_*.f; do
     run "unit/$unit/${top#tb_}" "" "$out_dir/build/unit_$top/$top" "+verilator+seed+$unit_seed"
   } &
 done
+wait "${mesh_builds[@]}"
 for index in "${!top_names[@]}"; do
   slot
   # shellcheck disable=SC2086

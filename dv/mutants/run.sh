@@ -87,15 +87,26 @@ run_mutant() {
   echo "$id $unit $verdict" > "$copy/result"
 }
 
+# rows in table order; the top-level runs, which take longest, are started first
 ids=()
+rows=()
 while IFS=$'\t' read -r id unit file kind old new test; do
   [ "$id" = id ] && continue
   if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$unit"; then continue; fi
-  while (($(jobs -rp | wc -l) >= jobs_max)); do wait -n; done
-  rm -f "$work/$id/result"
-  run_mutant "$id" "$unit" "$file" "$old" "$new" "$test" &
   ids+=("$id")
+  rows+=("$id"$'\t'"$unit"$'\t'"$file"$'\t'"$old"$'\t'"$new"$'\t'"$test")
 done < "$table"
+for pass in top unit; do
+  for row in "${rows[@]}"; do
+    IFS=$'\t' read -r id unit file old new test <<< "$row"
+    kind=unit
+    [[ $test == top:* ]] && kind=top
+    [[ $kind == "$pass" ]] || continue
+    while (($(jobs -rp | wc -l) >= jobs_max)); do wait -n; done
+    rm -f "$work/$id/result"
+    run_mutant "$id" "$unit" "$file" "$old" "$new" "$test" &
+  done
+done
 wait
 
 killed=0 survived=0 equivalent=0 waived_count=0 broken=0
