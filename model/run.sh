@@ -16,6 +16,13 @@ for setting in "$@"; do
   sed -i "s/^  $const: .*;/  $const: $value;/" "$out/$name.m"
 done
 
+# the model checker is the Debian package rumur
+if ! command -v rumur >/dev/null; then
+  DEBIAN_FRONTEND=noninteractive apt-get install -y rumur >/dev/null || {
+    apt-get update >/dev/null && DEBIAN_FRONTEND=noninteractive apt-get install -y rumur >/dev/null
+  }
+fi
+
 # one thread: the liveness pass runs slower with more
 rumur --deadlock-detection off --threads 1 --pack-state off \
   --output "$out/$name.c" "$out/$name.m"
