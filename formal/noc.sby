@@ -1,12 +1,12 @@
 [tasks]
-mcast snoop
-mcast_reach snoop
-mcast_stall snoop
-mcast_stall_reach snoop
-drain flush
-drain_reach flush
-drain_deep flush
-drain_body_reach flush
+mcast reduced
+mcast_reach reduced
+mcast_stall reduced
+mcast_stall_reach reduced
+drain reduced
+drain_reach reduced
+drain_deep plain
+drain_body_reach plain
 
 [options]
 mcast: mode bmc
@@ -20,7 +20,7 @@ mcast_stall_reach: mode bmc
 mcast_stall_reach: depth 28
 mcast_stall_reach: expect fail
 drain: mode bmc
-drain: depth 44
+drain: depth 68
 drain_reach: mode bmc
 drain_reach: depth 44
 drain_reach: expect fail
@@ -31,8 +31,8 @@ drain_body_reach: depth 72
 drain_body_reach: expect fail
 
 [engines]
-snoop: abc &get -n; &scl; &scorr; &put; bmc3
-flush: abc bmc3
+reduced: abc &get -n; &scl; &scorr; &put; bmc3
+plain: abc bmc3
 
 [script]
 mcast: read_slang -I . -G MCAST=1 bn_fifo.v bn_rr_arb.v bn_reset_sync.v bn_route_cfg.v bn_route_set.v bn_route_la.v bn_input_unit.v bn_alloc.v bn_output_unit.v bn_router.v bn_ni_inject.v bn_ni_serial.v ../../planner/bn_mc_planner.v bn_mc_copyq.v bn_ni_ej_lane.v bn_ni_rsp_sink.v bn_ni.v bn_go_check.v bn_ev_pipe.v bn_err_status.v bn_link_counters.v bn_reconf_fsm.v bn_reconf_regs.v bn_reconf.v bn_cfg_bcast.v bn_drain_tree.v bn_tile.v bn_noc.v bn_noc_formal.sv --top bn_noc_formal
