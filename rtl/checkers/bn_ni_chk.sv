@@ -152,6 +152,22 @@ module bn_ni_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ni_serial_valid |-> $onehot(ni_serial_mask))
   else $error("bn_ni_chk: node %0d serial copy mask %h", NODE_ID, $sampled(ni_serial_mask));
 
+  // the serializer's flags follow the mask they stand for
+  a_serial_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_serial.ni_valid_q == (u_serial.ni_left_q != '0) &&
+      (!u_serial.ni_valid_q || u_serial.ni_last_q == ($countones(
+      u_serial.ni_left_q
+  ) == 1)))
+  else
+    $error(
+        "bn_ni_chk: node %0d serializer flags disagree with mask %h",
+        NODE_ID,
+        $sampled(
+            u_serial.ni_left_q
+        )
+    );
+
   // column-partition copies stay inside their partition
   a_phase1_share :
   assert property (@(posedge clk) disable iff (!rst_n)
