@@ -149,8 +149,8 @@ multicast planner in COLUMN_PARTITION.
 The snoop send ready is taken from the running mode's path (the planner's first stage, the
 serializer, or the arbiter's SNP grant in TREE) and never from the mask, so the path from the agent's
 mask ends at registers. A snoop with no destination in the mesh is taken in its turn: in TREE its
-grant is spent without a flit or a credit, and in the other modes it never enters the planner or the
-serializer. The NI logs EMPTY_MASK in the next cycle either way. The serializer keeps two flops
+grant is spent without a flit or a credit, in COLUMN_PARTITION it never enters the planner, and in
+SERIAL the serializer takes it and leaves no copy. The NI logs EMPTY_MASK in the next cycle either way. The serializer keeps two flops
 beside the mask it splits, one set while a copy is left and one while the next copy is the last,
 so that its ready reads neither a reduction of the mask nor the pick of the lowest destination.
 

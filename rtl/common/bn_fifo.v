@@ -63,7 +63,9 @@ module bn_fifo (
   end
 
   // an illegal push or pop is dropped so that the stored entries stay intact
-  assign ff_wr_en   = ff_push & (~ff_full | ff_pop);
+  // Credits keep every push off a full FIFO unless an entry leaves in the same cycle (bn_fifo_chk
+  // asserts it), so the write takes no term from the pop, which comes late from allocation.
+  assign ff_wr_en   = ff_push;
   assign ff_rd_en   = ff_pop & ff_valid;
   assign ff_rd_next = (ff_rd_ptr_q == PTR_LAST) ? PTR_FIRST : ff_rd_ptr_q + 1'b1;
 

@@ -263,7 +263,7 @@ module bn_ni (
   ) u_serial (
       .clk           (clk),
       .rst_n         (rst_n),
-      .ni_load       (ni_snp_work & ni_mode_serial),
+      .ni_load       (ni_snp_offer & ni_mode_serial),
       .ni_load_ready (ni_serial_ready),
       .ni_load_mask  (ni_snp_in_mask),
       .ni_load_info  (ni_snp_info),

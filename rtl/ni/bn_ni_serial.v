@@ -19,7 +19,7 @@ module bn_ni_serial (
   input clk;
   input rst_n;
 
-  // a nonempty mask to split
+  // a mask to split; one without a destination is taken and leaves nothing
   input ni_load;
   output ni_load_ready;
   input [MASK_W-1:0] ni_load_mask;
