@@ -13,6 +13,7 @@ FORMAL_JOBS := \
 # the 2x2x2 mesh jobs take far longer and stay outside CI
 FORMAL_MESH_JOBS := \
   noc:drain \
+  noc:drain_long \
   noc:drain_reach \
   noc:drain_deep \
   noc:drain_body_reach \

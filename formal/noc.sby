@@ -4,6 +4,7 @@ mcast_reach reduced
 mcast_stall reduced
 mcast_stall_reach reduced
 drain reduced
+drain_long reduced
 drain_reach reduced
 drain_deep plain
 drain_body_reach plain
@@ -20,7 +21,9 @@ mcast_stall_reach: mode bmc
 mcast_stall_reach: depth 28
 mcast_stall_reach: expect fail
 drain: mode bmc
-drain: depth 68
+drain: depth 44
+drain_long: mode bmc
+drain_long: depth 68
 drain_reach: mode bmc
 drain_reach: depth 44
 drain_reach: expect fail
@@ -40,6 +43,7 @@ mcast_reach: read_slang -I . -G MCAST=1 -G REACH=1 bn_fifo.v bn_rr_arb.v bn_rese
 mcast_stall: read_slang -I . -G MCAST=1 -G STALL_MAX=4 bn_fifo.v bn_rr_arb.v bn_reset_sync.v bn_route_cfg.v bn_route_set.v bn_route_la.v bn_input_unit.v bn_alloc.v bn_output_unit.v bn_router.v bn_ni_inject.v bn_ni_serial.v ../../planner/bn_mc_planner.v bn_mc_copyq.v bn_ni_ej_lane.v bn_ni_rsp_sink.v bn_ni.v bn_go_check.v bn_ev_pipe.v bn_err_status.v bn_link_counters.v bn_reconf_fsm.v bn_reconf_regs.v bn_reconf.v bn_cfg_bcast.v bn_drain_tree.v bn_tile.v bn_noc.v bn_noc_formal.sv --top bn_noc_formal
 mcast_stall_reach: read_slang -I . -G MCAST=1 -G REACH=1 -G STALL_MAX=4 bn_fifo.v bn_rr_arb.v bn_reset_sync.v bn_route_cfg.v bn_route_set.v bn_route_la.v bn_input_unit.v bn_alloc.v bn_output_unit.v bn_router.v bn_ni_inject.v bn_ni_serial.v ../../planner/bn_mc_planner.v bn_mc_copyq.v bn_ni_ej_lane.v bn_ni_rsp_sink.v bn_ni.v bn_go_check.v bn_ev_pipe.v bn_err_status.v bn_link_counters.v bn_reconf_fsm.v bn_reconf_regs.v bn_reconf.v bn_cfg_bcast.v bn_drain_tree.v bn_tile.v bn_noc.v bn_noc_formal.sv --top bn_noc_formal
 drain: read_slang -I . -G MCAST=0 bn_fifo.v bn_rr_arb.v bn_reset_sync.v bn_route_cfg.v bn_route_set.v bn_route_la.v bn_input_unit.v bn_alloc.v bn_output_unit.v bn_router.v bn_ni_inject.v bn_ni_serial.v ../../planner/bn_mc_planner.v bn_mc_copyq.v bn_ni_ej_lane.v bn_ni_rsp_sink.v bn_ni.v bn_go_check.v bn_ev_pipe.v bn_err_status.v bn_link_counters.v bn_reconf_fsm.v bn_reconf_regs.v bn_reconf.v bn_cfg_bcast.v bn_drain_tree.v bn_tile.v bn_noc.v bn_noc_formal.sv --top bn_noc_formal
+drain_long: read_slang -I . -G MCAST=0 bn_fifo.v bn_rr_arb.v bn_reset_sync.v bn_route_cfg.v bn_route_set.v bn_route_la.v bn_input_unit.v bn_alloc.v bn_output_unit.v bn_router.v bn_ni_inject.v bn_ni_serial.v ../../planner/bn_mc_planner.v bn_mc_copyq.v bn_ni_ej_lane.v bn_ni_rsp_sink.v bn_ni.v bn_go_check.v bn_ev_pipe.v bn_err_status.v bn_link_counters.v bn_reconf_fsm.v bn_reconf_regs.v bn_reconf.v bn_cfg_bcast.v bn_drain_tree.v bn_tile.v bn_noc.v bn_noc_formal.sv --top bn_noc_formal
 drain_reach: read_slang -I . -G MCAST=0 -G REACH=1 bn_fifo.v bn_rr_arb.v bn_reset_sync.v bn_route_cfg.v bn_route_set.v bn_route_la.v bn_input_unit.v bn_alloc.v bn_output_unit.v bn_router.v bn_ni_inject.v bn_ni_serial.v ../../planner/bn_mc_planner.v bn_mc_copyq.v bn_ni_ej_lane.v bn_ni_rsp_sink.v bn_ni.v bn_go_check.v bn_ev_pipe.v bn_err_status.v bn_link_counters.v bn_reconf_fsm.v bn_reconf_regs.v bn_reconf.v bn_cfg_bcast.v bn_drain_tree.v bn_tile.v bn_noc.v bn_noc_formal.sv --top bn_noc_formal
 drain_deep: read_slang -I . -G MCAST=0 -G RSP_TRAFFIC=1 bn_fifo.v bn_rr_arb.v bn_reset_sync.v bn_route_cfg.v bn_route_set.v bn_route_la.v bn_input_unit.v bn_alloc.v bn_output_unit.v bn_router.v bn_ni_inject.v bn_ni_serial.v ../../planner/bn_mc_planner.v bn_mc_copyq.v bn_ni_ej_lane.v bn_ni_rsp_sink.v bn_ni.v bn_go_check.v bn_ev_pipe.v bn_err_status.v bn_link_counters.v bn_reconf_fsm.v bn_reconf_regs.v bn_reconf.v bn_cfg_bcast.v bn_drain_tree.v bn_tile.v bn_noc.v bn_noc_formal.sv --top bn_noc_formal
 drain_body_reach: read_slang -I . -G MCAST=0 -G RSP_TRAFFIC=1 -G REACH=2 bn_fifo.v bn_rr_arb.v bn_reset_sync.v bn_route_cfg.v bn_route_set.v bn_route_la.v bn_input_unit.v bn_alloc.v bn_output_unit.v bn_router.v bn_ni_inject.v bn_ni_serial.v ../../planner/bn_mc_planner.v bn_mc_copyq.v bn_ni_ej_lane.v bn_ni_rsp_sink.v bn_ni.v bn_go_check.v bn_ev_pipe.v bn_err_status.v bn_link_counters.v bn_reconf_fsm.v bn_reconf_regs.v bn_reconf.v bn_cfg_bcast.v bn_drain_tree.v bn_tile.v bn_noc.v bn_noc_formal.sv --top bn_noc_formal
