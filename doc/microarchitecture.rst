@@ -220,10 +220,10 @@ Synthesis
 Router area
 ~~~~~~~~~~~
 
-The interior router (node 21) synthesizes to 119,663 cells at 2.777 ns against the ASAP7 slow
+The interior router (node 21) synthesizes to 120,215 cells at 2.777 ns against the ASAP7 slow
 corner (``make synth-router``). The table splits a second synthesis of the same router in which
 every unit is kept as a module (run ``router_units`` of ``make synth``). Kept borders stop
-optimization across units, so that run comes out at 124,574 cells.
+optimization across units, so that run comes out at 124,323 cells.
 
 .. list-table::
    :header-rows: 1
@@ -234,40 +234,40 @@ optimization across units, so that run comes out at 124,574 cells.
      - share
    * - VC buffers (44 buffers, 27,324 bits) with their front flops
      - ``bn_fifo``
-     - 99,560
-     - 79.9%
+     - 99,471
+     - 80.0%
    * - input registers, residual port sets, traversal registers and credit return
      - ``bn_input_unit`` without its buffers
-     - 11,096
+     - 11,019
      - 8.9%
    * - crossbar and output
      - ``bn_output_unit`` without its route sets
-     - 9,189
-     - 7.4%
+     - 9,265
+     - 7.5%
    * - route sets
      - ``bn_route_set``
      - 2,624
      - 2.1%
    * - allocation
      - ``bn_alloc``, ``bn_rr_arb``
-     - 1,940
-     - 1.6%
+     - 1,903
+     - 1.5%
    * - router top level and the rest
      - ``bn_router``
-     - 165
-     - 0.1%
+     - 41
+     - 0.0%
    * - total
      - 
-     - 124,574
+     - 124,323
      - 100%
 
-The route configuration (``bn_route_cfg``) sits beside the router in the tile and takes 1,881
+The route configuration (``bn_route_cfg``) sits beside the router in the tile and takes 1,815
 cells in tile 21 (``make synth``).
 
 The plan estimated about 75,000 cells for a router with the same 27 kbit of buffers. Each stored bit
 takes about 3.6 cells instead, because the library's small flip-flops (``DFFHQNx1``) have no enable
 and only an inverted output. Every bit needs a flip-flop, an inverter and about 1.5 multiplexer cells
-for the hold path and the read select, so the buffers alone come to 99,560 cells.
+for the hold path and the read select, so the buffers alone come to 99,471 cells.
 
 Full mesh
 ~~~~~~~~~
@@ -294,24 +294,24 @@ serve layout.
      - worst setup slack (ps)
    * - router
      - 64
-     - 5,862,413
-     - 864,434
-     - 166.8
+     - 5,849,767
+     - 863,416
+     - 6.3
    * - NI
      - 64
-     - 1,101,302
-     - 155,595
-     - -75.0
+     - 1,110,615
+     - 156,553
+     - 35.8
    * - route configuration
      - 64
-     - 78,627
-     - 12,820
-     - 346.9
+     - 78,266
+     - 12,803
+     - 322.4
    * - tile level (drain flag, constants on missing ports)
      - 64
      - 16,160
-     - 1,216
-     - 685.6
+     - 1,215
+     - 435.7
    * - controller (``bn_reconf``)
      - 1
      - 70,985
@@ -329,20 +329,20 @@ serve layout.
      - no timed path
    * - total
      - 65
-     - 7,130,228
-     - 1,044,578
-     - -75.0
+     - 7,126,534
+     - 1,044,500
+     - 6.3
 
 Tiles on tiers 1 and 2 have both vertical ports and are alike in size, and so are the tiles on tiers
-0 and 3, which have one. A router takes 64,635 cells in a corner of tier 3 and up to 120,625 in the
-middle of tier 2. Every tile meets its side of the links with at least 715.2 ps at its outputs and
-1,344.1 ps at its inputs, and its side of the sideband paths with at least 116.1 ps. The top meets
-its side with at least 473.0 ps. Every router meets the clock, the worst by 166.8 ps (tile 36).
+0 and 3, which have one. A router takes 64,491 cells in a corner of tier 3 and up to 120,338 in the
+middle of tier 2. Every tile meets its side of the links with at least 715.1 ps at its outputs and
+1,379.4 ps at its inputs, and its side of the sideband paths with at least 35.8 ps. The top meets
+its side with at least 473.0 ps. The whole run takes 2,673 s.
 
-The NI misses the clock in one tile. In tile 55 the path from ``snp_tx_mask`` through the empty-mask
-test and the injection arbitration into ``snp_tx_ready`` arrives 75.0 ps late, because the agent
-port is given 30% of the period on each side and the path between them is combinational. The next
-worst NI is tile 59 at 16.8 ps.
+The worst router path (6.3 ps, tile 26) runs from an output's credit counter through allocation to
+the front flops of an input's VC buffer. The worst NI path (35.8 ps, tile 46) runs from ``run``,
+a sideband input, through the send gate into ``snp_tx_ready``. Both margins are thin, and they move
+by up to 200 ps between runs on the same router RTL, because each tile is optimized as a whole.
 
 Synthesis joins the per-tile registers of the broadcast tree, which always hold equal values, so each
 of its outputs drives all 64 tiles from one register.

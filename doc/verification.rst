@@ -157,7 +157,10 @@ jobs outside CI, because reading the mesh alone takes 6 to 10 minutes per job. T
 check exactly-once delivery of one snoop from a free source with a free mask, at depth 24 without
 receive stalls and at depth 28 with up to four, each bound being the last cycle in which the
 zero-load delivery deadline (plus one cycle per stall) is checked. The drain jobs check that no
-switch happens while a flit exists. ``formal/README.rst`` gives each job's bound and the reason for
+switch happens while a flit exists. With REQ and SNP traffic this is proved to depth 44, the first
+four cycles in which traffic allows a switch (from cycle 41). The job that takes it two 13-cycle
+sweeps further (depth 68) and the job that adds RSP traffic and follows one message to its receiver
+are undecided. ``formal/README.rst`` gives each job's bound and the reason for
 it, its partner job that shows the bound is long enough, what each job cuts, and the concurrent
 assertion that carries each property in simulation.
 
@@ -195,11 +198,29 @@ fails the run. An unreached cover point does not fail it and is listed in the RE
 Netlist checks
 --------------
 
-``make eq`` proves the synthesized netlists of the interior router and of the 2x2x2 mesh equal to
+``make eq`` checks the synthesized netlists of the interior router and of the 2x2x2 mesh against
 their RTL with the equivalence checker, and ``make eq-routed`` does the same for the netlists that
-``make pnr`` writes. Both designs start from one reset cycle. ``make gate`` runs ``gate_mix`` on the
+``make pnr`` writes. Only a proof passes. The router is proved in both forms, and the 2x2x2 mesh has
+not been decided. Both designs start from one reset cycle. ``make gate`` runs ``gate_mix`` on the
 synthesized 2x2x2 netlist with the cell models of the kit, four-state and from unknown values, under
 the same scoreboard as the RTL runs. A bound check (``dv/gate/bn_gate_known_chk.sv``) asserts that
 every send ready, receive valid and ``pready`` is low from reset until the second rising edge after
 its release, and that these and ``pslverr`` are known in every cycle after it. These runs stay
 outside CI, and the README gives their results.
+
+Sign-off
+--------
+
+For version 1.0, ``.ci/run``, ``make synth``, ``make synth-router``, ``make pnr``,
+``make formal-mesh``, ``make model``, ``make gate``, ``make eq-router`` and ``make eq-routed`` were
+run on clean clones of its RTL. Every unit and top-level test, mutant, router proof and coverage
+figure of CI passed. The 4x4x4 mesh was synthesized and timed tile by tile with the top, and meets
+the clock. The interior router and the whole 2x2x2 mesh were laid out and pass at both corners. The
+router is proved equal to its RTL in synthesized and routed form, and the synthesized 2x2x2
+netlist passes ``gate_mix`` from unknown values. The mesh proofs decide multicast delivery and the
+drain to the depths given under Proofs.
+
+Not run or not decided: a layout of the 4x4x4 mesh, a gate-level run of a routed netlist, the
+equivalence of the 2x2x2 mesh with its RTL, ``noc_drain_long`` and ``noc_drain_deep``, and
+Verilator lint and coverage of the whole 4x4x4 mesh. The README lists each with its reason and
+best figure.

@@ -54,9 +54,10 @@ The specification is in `doc/`: `interface.rst` (ports, messages, timing, regist
 ## Running
 
 The test command is `make lint test elab mutants formal coverage`, which `.ci/run` runs after
-checking the tools it needs. It runs lint, elab and formal one after another beside test, mutants
-and coverage, with one job slot per core and at most one per 5 GB of memory (`JOBS` overrides it),
-and prints each target's log, exit status and run time.
+checking the tools it needs. Test and mutants run one after the other with one job slot per core
+and at most one per 5 GB of memory (`JOBS` overrides it). Beside them, lint, elab and formal run on
+one core, followed by coverage on up to two of the cores that the slots leave. It prints each
+target's log, exit status and run time.
 
 | target | what it does | in CI |
 |---|---|---|
@@ -83,7 +84,7 @@ neighbours and agents sit on the same clock tree (`syn/bn_layout.sdc`).
 
 ## Measured results
 
-All figures below were measured on the current RTL unless the row says otherwise.
+All figures below were measured on the release RTL unless the row says otherwise.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
@@ -94,37 +95,57 @@ All figures below were measured on the current RTL unless the row says otherwise
 | unit and top-level tests | all pass | 7 unit testbenches and 40 top-level runs pass | `make test` |
 | deliberate one-line test bugs | every one caught, proved equivalent or waived (at most two) | 30 rows: 27 caught, 3 proved equivalent, none waived (M22 by the snoop delivery checker) | `make mutants` |
 | proofs on one router | pass | allocator and router flow unbounded, router banks at depth 9, branch marks at depth 8 | `make formal` |
-| proofs on the 2x2x2 mesh | pass | multicast delivery passes at depth 24 (501 s); with up to four receive stalls it passed at depth 28 before the registered buffer front, and the reach jobs failed where they must; the deep drain job is undecided (see known issues) | `make formal-mesh` |
-| line and branch coverage of `rtl/` | at least 90% | 98.9% of line points (3,087 of 3,122) and 99.9% of branch points (4,249 of 4,252), each parameter set counted, at 2x2x2; 51 of 51 cover points | `make coverage` |
-| CI run | an aim of 30 minutes | 2,570 s with 3 job slots and 1,847 s with 4, each on a machine that was also running synthesis, layout or proofs (see known issues) | `.ci/run` |
-| interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +433.1 ps, 119,663 cells, 17,735 µm² | `make synth-router` |
-| 4x4x4 mesh at 2.777 ns, slow corner | no negative slack | -75.0 ps in the NI of tile 55 (see known issues); every router +166.8 ps or more, controller +1,112.6 ps, top +473.0 ps; 7,130,228 cells, 1,044,578 µm²; 51 minutes | `make synth` |
-| layout of the interior router (node 21) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 129,700 cells, 52.8% utilization, WC setup +1,067.2 ps and hold +75.6 ps, BC setup +1,525.8 ps and hold +34.4 ps, 0 DRC violations, 0 unrouted nets, 466 s | `make pnr` |
-| layout of the 2x2x2 mesh | as above | passes: 658,956 cells, 52.6% utilization, WC setup +387.8 ps and hold +37.0 ps, BC setup +749.0 ps and hold +22.0 ps, 0 DRC violations, 0 unrouted nets, 1,351 s | `make pnr` |
-| equivalence of the interior router with its RTL | proved | synthesized netlist proved equal (127 s), routed netlist proved equal (80 s) | `make eq-router`, `make eq-routed` |
-| equivalence of the 2x2x2 mesh with its RTL | proved | undecided: no answer within the 3,600 s budget on the synthesized netlist (see known issues) | `make eq-noc` (before the registered buffer front) |
-| synthesized 2x2x2 netlist from X | passes one top-level test, control outputs known after reset | passes `gate_mix` (443 sends, 793 of 793 copies delivered, a GO under traffic, link counters against the model) four-state from X, and every send ready, receive valid, `pready` and `pslverr` is known from the cycle after reset release; 4.8 minutes with synthesis | `make gate` |
-| drain protocol model | no error | no error and liveness holds in 132,314 states | `make model` |
+| proofs on the 2x2x2 mesh | pass | multicast delivery passes at depth 24 (379 s) and with up to four receive stalls at depth 28 (523 s); the drain proof passes at depth 44, the first four cycles in which a switch can happen (439 s); the four reach jobs fail where they must; `noc_drain_long` (depth 68) and `noc_drain_deep` are undecided (see known issues) | `make formal-mesh` |
+| line and branch coverage of `rtl/` | at least 90% | 98.9% of line points (3,089 of 3,124) and 99.9% of branch points (4,249 of 4,252), each parameter set counted, at 2x2x2; 51 of 51 cover points | `make coverage` |
+| CI run | an aim of 30 minutes | 1,580 s with 3 job slots and 2 for coverage, on a clean clone with an empty HOME, beside a synthesis run and an equivalence run (see known issues) | `.ci/run` |
+| interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +341.7 ps, 120,215 cells, 17,770 µm² | `make synth-router` |
+| 4x4x4 mesh at 2.777 ns, slow corner | no negative slack | +6.3 ps worst (router of tile 26); every NI +35.8 ps or more, controller +1,112.6 ps, top +473.0 ps; 7,126,534 cells, 1,044,500 µm²; 2,673 s | `make synth` |
+| layout of the interior router (node 21) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 131,211 cells, 52.7% utilization, WC setup +981.9 ps and hold +60.0 ps, BC setup +1,506.3 ps and hold +24.7 ps, 0 DRC violations, 0 unrouted nets, 202 s | `make pnr` |
+| layout of the 2x2x2 mesh | as above | passes: 659,929 cells, 52.6% utilization, WC setup +507.7 ps and hold +61.3 ps, BC setup +817.7 ps and hold +23.7 ps, 0 DRC violations, 0 unrouted nets, 1,120 s | `make pnr` |
+| equivalence of the interior router with its RTL | proved | synthesized netlist proved equal (53 s), routed netlist proved equal (49 s) | `make eq-router`, `make eq-routed` |
+| equivalence of the 2x2x2 mesh with its RTL | proved | undecided: no answer within 3,600 s on the synthesized netlist, nor within 5,400 s in a trial on the routed netlist (see known issues) | `make eq-noc` on an earlier NI, and the trial run by hand |
+| synthesized 2x2x2 netlist from X | passes one top-level test, control outputs known after reset | passes `gate_mix` (443 sends, 793 of 793 copies delivered, a GO under traffic, link counters against the model) four-state from X, and every send ready, receive valid, `pready` and `pslverr` is known from the cycle after reset release; 174 s with synthesis | `make gate` |
+| drain protocol model | no error | no error and liveness holds in 132,314 states (52 s) | `make model` |
+
+## Release 1.0
+
+Version 1.0 is the 4x4x4 block with every feature listed above in RTL, wired into `bn_noc` and
+exercised by the top-level tests, together with its specification, testbench, reference model,
+unit testbenches, bound checkers, proofs, deliberate test bugs, drain protocol model and register
+header. The 2x2x2 mesh is the same RTL with other parameters.
+
+The figures of the results table were measured on clean clones of the release RTL with
+`.ci/run`, `make synth`, `make synth-router`, `make pnr`, `make formal-mesh`, `make model`,
+`make gate`, `make eq-router` and `make eq-routed`, except where a row names an earlier RTL.
+
+| size | synthesized | laid out |
+|---|---|---|
+| interior router (node 21) | yes | yes, WC and BC |
+| 2x2x2 mesh | yes | yes, WC and BC |
+| 4x4x4 mesh | yes, tile by tile and the top with the tiles as boxes | no |
+
+Not run or not decided for this release: a layout of the 4x4x4 mesh, a gate-level run of a routed
+netlist, the equivalence of the 2x2x2 mesh with its RTL, the proofs `noc_drain_long` and
+`noc_drain_deep`, and Verilator lint and coverage of the whole 4x4x4 mesh. Each is listed under
+known issues.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| The NI's snoop send path misses the clock in one tile of the full mesh | In tile 55 the path from `snp_tx_mask` through the empty-mask test and the injection arbitration into `snp_tx_ready` is 75.0 ps late (`make synth`), so `make synth` exits 1. The agent port gets 30% of the period on each side and the path between them is combinational. The same path sets the layout estimate in most tiles and was the worst path of an earlier 2x2x2 layout. The ports must change so that the send readies no longer depend on the mask, without adding latency from acceptance. |
-| Equivalence of the 2x2x2 mesh is undecided | Two runs on the synthesized netlist (598k cells) ended without an answer: one without a named reset after 2,609 s, one with the reset named at its 3,600 s budget. The routed 2x2x2 netlist was not checked. The router alone is proved equal in both forms. |
-| Most mesh proofs predate the registered buffer front | Of `make formal-mesh`, only `noc_mcast` was rerun after each VC buffer's front fields moved into flops. The other mesh jobs were last run before that change. The router proofs of `make formal` were rerun after it. |
-| The deep drain proof is undecided | `noc_drain_deep` (bound 72, with RSP lines) finished cycles 0 to 40 in 40 s, but cycle 41, the first in which a switch is possible, did not finish in 11 minutes, so `make formal-mesh` fails on it. `noc_drain` at depth 44 passed with the earlier wrapper and was not rerun after the wrapper's changes, which keep the logic. |
+| Equivalence of the 2x2x2 mesh is undecided | Three runs ended without an answer, each on an earlier form of the NI: two on the synthesized netlist (598k cells), one without a named reset after 2,609 s and one with the reset at its 3,600 s budget, and one on the routed netlist with registers that no reset sets chosen after reset, at its 5,400 s budget. A tile alone was proved in about a minute in a trial of a tile-by-tile check, which the flat layout netlist does not allow. The router alone is proved equal in both forms. |
+| Two drain proofs are undecided | `noc_drain_long` takes the drain property to depth 68, two sweeps past the first switch that traffic allows (cycle 41). It passed in 474 s on the RTL before the VC buffer's write enable and the serializer's load were taken off their late terms, but on the current RTL it clears cycles 0 to 54 and not cycle 55 within its 30-minute limit. `noc_drain_deep` (bound 72, with RSP lines and a followed message) clears cycles 0 to 41 in 11 minutes but not cycle 42 within its limit, and after signal correspondence cleared cycle 42 in 24 minutes and not cycle 43 within 50. `make formal-mesh` fails on both. `bn_deliver_chk` and `bn_noc_chk` assert the drain property with every class of traffic in simulation. |
 | Mesh proofs stay outside CI | Reading the 2x2x2 mesh takes 6 to 10 minutes per job before any proof starts. |
 | The epoch-table rule is proved at the router only | The mesh multicast jobs issue no GO, so "no flit is routed by another epoch's table" rests on `router_bank` and on `bn_router_chk.a_own_bank` and `a_own_port` in every router in simulation. |
-| Some proved properties have no concurrent twin | `fv_other_classes_quiet` of the multicast job and `fv_own_column`, an environment rule of the router jobs. `fv_switch_delivered` has a partial twin (`bn_mcast_chk.a_mcast_done_at_switch`). |
+| One proved rule has no concurrent twin | `fv_own_column`, an environment rule of the router jobs (node 0 keeps its vertical links in both banks), is not asserted in simulation. |
 | The snoop delivery checker follows one snoop at a time | `bn_mcast_chk` follows one accepted snoop at a time, in turn over the sources, and stops following one whose source sends the same tag and address again. |
 | Verilator cannot build or lint the whole 4x4x4 mesh | It runs out of memory (above 9 GB), so `make lint` lints the 2x2x2 mesh, one interior and one corner tile, the controller and both trees at 4x4x4 and the router, and slang lints both whole meshes. `make lint-mesh` runs the whole-mesh lint outside CI. |
 | Coverage runs at 2x2x2 only | Verilator cannot build the whole 4x4x4 testbench in usable time and memory. `worked_example`, `cp_cases` and `retire_column` need 4x4x4 node IDs and are left out, so the credit reset of a retired vertical link in `bn_output_unit.v` is not covered. |
 | `go_in_change` sweeps fewer delays at 4x4x4 | At 4x4x4 it lands writes only next to each state change (`+SWEEP=short`) to stay within the test time-out. The full sweep runs at 2x2x2. |
-| The CI time was not measured on an idle machine | Both full runs of `.ci/run` shared the machine with synthesis, layout or proofs: 1,847 s with 4 job slots and 2,570 s with 3. |
+| The CI time was not measured on an idle machine | The last full run of `.ci/run` (1,580 s with 3 job slots) shared the machine with `make synth` and an equivalence run. |
 | A 4x4x4 simulation takes 3 to 4 GB | `.ci/run` sizes its job slots by memory. On a machine that is also running synthesis or layout, a test can run out of memory or past its 600 s time-out. |
 | Synthesis joins the broadcast tree's per-tile registers | Each output of the broadcast tree drives all 64 tiles from one register (+674.1 ps at synthesis). A layout of the full mesh may need them kept apart. |
-| The router is larger than the plan's estimate | 119,663 cells against about 75,000 in the plan, because each buffered bit takes about 3.6 cells (doc/microarchitecture.rst). |
+| The router is larger than the plan's estimate | 120,215 cells against about 75,000 in the plan, because each buffered bit takes about 3.6 cells (doc/microarchitecture.rst). |
 | The router testbench prints errors before reset | `dv/unit/router` prints 40 "credit beyond the buffer depth" lines at cycle 0, before reset ends, and still passes. |
 | Equivalence is proved from reset | The equivalence jobs start both designs from one reset cycle. |
 | Not built yet | Layout of the full 4x4x4 mesh, and a gate-level run of a routed netlist. |
