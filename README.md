@@ -97,7 +97,7 @@ All figures below were measured on the release RTL unless the row says otherwise
 | proofs on one router | pass | allocator and router flow unbounded, router banks at depth 9, branch marks at depth 8 | `make formal` |
 | proofs on the 2x2x2 mesh | pass | multicast delivery passes at depth 24 (379 s) and with up to four receive stalls at depth 28 (523 s); the drain proof passes at depth 44, the first four cycles in which a switch can happen (439 s); the four reach jobs fail where they must; `noc_drain_long` (depth 68) and `noc_drain_deep` are undecided (see known issues) | `make formal-mesh` |
 | line and branch coverage of `rtl/` | at least 90% | 98.9% of line points (3,089 of 3,124) and 99.9% of branch points (4,249 of 4,252), each parameter set counted, at 2x2x2; 51 of 51 cover points | `make coverage` |
-| CI run | an aim of 30 minutes | 1,580 s with 3 job slots and 2 for coverage, on a clean clone with an empty HOME, beside a synthesis run and an equivalence run (see known issues) | `.ci/run` |
+| CI run | an aim of 30 minutes | 1,165 s with 4 job slots and 2 for coverage, on a clean clone with an empty HOME on an otherwise idle machine of 8 cores and 24 GB | `.ci/run` |
 | interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +341.7 ps, 120,215 cells, 17,770 µm² | `make synth-router` |
 | 4x4x4 mesh at 2.777 ns, slow corner | no negative slack | +6.3 ps worst (router of tile 26); every NI +35.8 ps or more, controller +1,112.6 ps, top +473.0 ps; 7,126,534 cells, 1,044,500 µm²; 2,673 s | `make synth` |
 | layout of the interior router (node 21) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 131,211 cells, 52.7% utilization, WC setup +981.9 ps and hold +60.0 ps, BC setup +1,506.3 ps and hold +24.7 ps, 0 DRC violations, 0 unrouted nets, 202 s | `make pnr` |
@@ -142,7 +142,6 @@ known issues.
 | Verilator cannot build or lint the whole 4x4x4 mesh | It runs out of memory (above 9 GB), so `make lint` lints the 2x2x2 mesh, one interior and one corner tile, the controller and both trees at 4x4x4 and the router, and slang lints both whole meshes. `make lint-mesh` runs the whole-mesh lint outside CI. |
 | Coverage runs at 2x2x2 only | Verilator cannot build the whole 4x4x4 testbench in usable time and memory. `worked_example`, `cp_cases` and `retire_column` need 4x4x4 node IDs and are left out, so the credit reset of a retired vertical link in `bn_output_unit.v` is not covered. |
 | `go_in_change` sweeps fewer delays at 4x4x4 | At 4x4x4 it lands writes only next to each state change (`+SWEEP=short`) to stay within the test time-out. The full sweep runs at 2x2x2. |
-| The CI time was not measured on an idle machine | The last full run of `.ci/run` (1,580 s with 3 job slots) shared the machine with `make synth` and an equivalence run. |
 | A 4x4x4 simulation takes 3 to 4 GB | `.ci/run` sizes its job slots by memory. On a machine that is also running synthesis or layout, a test can run out of memory or past its 600 s time-out. |
 | Synthesis joins the broadcast tree's per-tile registers | Each output of the broadcast tree drives all 64 tiles from one register (+674.1 ps at synthesis). A layout of the full mesh may need them kept apart. |
 | The router is larger than the plan's estimate | 120,215 cells against about 75,000 in the plan, because each buffered bit takes about 3.6 cells (doc/microarchitecture.rst). |
