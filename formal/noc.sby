@@ -4,7 +4,7 @@ mcast_reach reduced
 mcast_stall reduced
 mcast_stall_reach reduced
 drain reduced
-drain_long reduced
+drain_long plain
 drain_reach reduced
 drain_deep plain
 drain_body_reach plain
