@@ -158,9 +158,8 @@ check exactly-once delivery of one snoop from a free source with a free mask, at
 receive stalls and at depth 28 with up to four, each bound being the last cycle in which the
 zero-load delivery deadline (plus one cycle per stall) is checked. The drain jobs check that no
 switch happens while a flit exists. With REQ and SNP traffic this is proved to depth 44, the first
-four cycles in which traffic allows a switch (from cycle 41). The job that takes it two 13-cycle
-sweeps further (depth 68) and the job that adds RSP traffic and follows one message to its receiver
-are undecided. ``formal/README.rst`` gives each job's bound and the reason for
+four cycles in which traffic allows a switch (from cycle 41), and to depth 68, two 13-cycle sweeps
+further. The job that adds RSP traffic and follows one message to its receiver is undecided. ``formal/README.rst`` gives each job's bound and the reason for
 it, its partner job that shows the bound is long enough, what each job cuts, and the concurrent
 assertion that carries each property in simulation.
 
@@ -221,6 +220,6 @@ netlist passes ``gate_mix`` from unknown values. The mesh proofs decide multicas
 drain to the depths given under Proofs.
 
 Not run or not decided: a layout of the 4x4x4 mesh, a gate-level run of a routed netlist, the
-equivalence of the 2x2x2 mesh with its RTL, ``noc_drain_long`` and ``noc_drain_deep``, and
-Verilator lint and coverage of the whole 4x4x4 mesh. The README lists each with its reason and
+equivalence of the 2x2x2 mesh with its RTL, ``noc_drain_deep``, and Verilator lint and coverage of
+the whole 4x4x4 mesh. The README lists each with its reason and
 best figure.

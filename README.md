@@ -95,7 +95,7 @@ All figures below were measured on the release RTL unless the row says otherwise
 | unit and top-level tests | all pass | 7 unit testbenches and 40 top-level runs pass | `make test` |
 | deliberate one-line test bugs | every one caught, proved equivalent or waived (at most two) | 30 rows: 27 caught, 3 proved equivalent, none waived (M22 by the snoop delivery checker) | `make mutants` |
 | proofs on one router | pass | allocator and router flow unbounded, router banks at depth 9, branch marks at depth 8 | `make formal` |
-| proofs on the 2x2x2 mesh | pass | multicast delivery passes at depth 24 (379 s) and with up to four receive stalls at depth 28 (523 s); the drain proof passes at depth 44, the first four cycles in which a switch can happen (439 s); the four reach jobs fail where they must; `noc_drain_long` (depth 68) and `noc_drain_deep` are undecided (see known issues) | `make formal-mesh` |
+| proofs on the 2x2x2 mesh | pass | multicast delivery passes at depth 24 (379 s) and with up to four receive stalls at depth 28 (523 s); the drain proof passes at depth 44, the first four cycles in which a switch can happen (439 s), and at depth 68, two sweeps further (338 s); the four reach jobs fail where they must; `noc_drain_deep` is undecided (see known issues) | `make formal-mesh` |
 | line and branch coverage of `rtl/` | at least 90% | 98.9% of line points (3,089 of 3,124) and 99.9% of branch points (4,249 of 4,252), each parameter set counted, at 2x2x2; 51 of 51 cover points | `make coverage` |
 | CI run | an aim of 30 minutes | 1,165 s with 4 job slots and 2 for coverage, on a clean clone with an empty HOME on an otherwise idle machine of 8 cores and 24 GB | `.ci/run` |
 | interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +341.7 ps, 120,215 cells, 17,770 µm² | `make synth-router` |
@@ -125,16 +125,15 @@ The figures of the results table were measured on clean clones of the release RT
 | 4x4x4 mesh | yes, tile by tile and the top with the tiles as boxes | no |
 
 Not run or not decided for this release: a layout of the 4x4x4 mesh, a gate-level run of a routed
-netlist, the equivalence of the 2x2x2 mesh with its RTL, the proofs `noc_drain_long` and
-`noc_drain_deep`, and Verilator lint and coverage of the whole 4x4x4 mesh. Each is listed under
-known issues.
+netlist, the equivalence of the 2x2x2 mesh with its RTL, the proof `noc_drain_deep`, and Verilator
+lint and coverage of the whole 4x4x4 mesh. Each is listed under known issues.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
 | Equivalence of the 2x2x2 mesh is undecided | Three runs ended without an answer, each on an earlier form of the NI: two on the synthesized netlist (598k cells), one without a named reset after 2,609 s and one with the reset at its 3,600 s budget, and one on the routed netlist with registers that no reset sets chosen after reset, at its 5,400 s budget. A tile alone was proved in about a minute in a trial of a tile-by-tile check, which the flat layout netlist does not allow. The router alone is proved equal in both forms. |
-| Two drain proofs are undecided | `noc_drain_long` takes the drain property to depth 68, two sweeps past the first switch that traffic allows (cycle 41). It passed in 474 s on the RTL before the VC buffer's write enable and the serializer's load were taken off their late terms, but on the current RTL it clears cycles 0 to 54 and not cycle 55 within its 30-minute limit. `noc_drain_deep` (bound 72, with RSP lines and a followed message) clears cycles 0 to 41 in 11 minutes but not cycle 42 within its limit, and after signal correspondence cleared cycle 42 in 24 minutes and not cycle 43 within 50. `make formal-mesh` fails on both. `bn_deliver_chk` and `bn_noc_chk` assert the drain property with every class of traffic in simulation. |
+| The deep drain proof is undecided | `noc_drain_deep` (bound 72, with RSP lines and a followed message) clears cycles 0 to 41 in 11 minutes but not cycle 42 within its 30-minute limit, so `make formal-mesh` fails on it. After signal correspondence it cleared cycle 42 in 24 minutes and not cycle 43 within 50. Without RSP traffic the drain property holds to depth 68 (`noc_drain_long`), two sweeps past the first switch, and `bn_deliver_chk` and `bn_noc_chk` assert it with every class of traffic in simulation. |
 | Mesh proofs stay outside CI | Reading the 2x2x2 mesh takes 6 to 10 minutes per job before any proof starts. |
 | The epoch-table rule is proved at the router only | The mesh multicast jobs issue no GO, so "no flit is routed by another epoch's table" rests on `router_bank` and on `bn_router_chk.a_own_bank` and `a_own_port` in every router in simulation. |
 | One proved rule has no concurrent twin | `fv_own_column`, an environment rule of the router jobs (node 0 keeps its vertical links in both banks), is not asserted in simulation. |
