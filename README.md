@@ -142,6 +142,7 @@ lint and coverage of the whole 4x4x4 mesh. Each is listed under known issues.
 | Coverage runs at 2x2x2 only | Verilator cannot build the whole 4x4x4 testbench in usable time and memory. `worked_example`, `cp_cases` and `retire_column` need 4x4x4 node IDs and are left out, so the credit reset of a retired vertical link in `bn_output_unit.v` is not covered. |
 | `go_in_change` sweeps fewer delays at 4x4x4 | At 4x4x4 it lands writes only next to each state change (`+SWEEP=short`) to stay within the test time-out. The full sweep runs at 2x2x2. |
 | A 4x4x4 simulation takes 3 to 4 GB | `.ci/run` sizes its job slots by memory. On a machine that is also running synthesis or layout, a test can run out of memory or past its 600 s time-out. |
+| The full-mesh synthesis margins are thin | `make synth` meets the clock by 6.3 ps in the router of tile 26 and by 35.8 ps in the NI of tile 46. Each tile is optimized as a whole, and the worst router slack of one tile moved by up to 200 ps between runs whose router RTL was the same. The layouts of the router and of the 2x2x2 mesh keep at least 500 ps of WC setup slack. |
 | Synthesis joins the broadcast tree's per-tile registers | Each output of the broadcast tree drives all 64 tiles from one register (+674.1 ps at synthesis). A layout of the full mesh may need them kept apart. |
 | The router is larger than the plan's estimate | 120,215 cells against about 75,000 in the plan, because each buffered bit takes about 3.6 cells (doc/microarchitecture.rst). |
 | The router testbench prints errors before reset | `dv/unit/router` prints 40 "credit beyond the buffer depth" lines at cycle 0, before reset ends, and still passes. |
