@@ -1,0 +1,1 @@
+rtl/home/checkers/bn_home_rsp_out_chk.sv
