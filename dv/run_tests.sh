@@ -27,17 +27,28 @@ for file_list in dv/unit/*/tb_*.f; do
   commands+=("SIM_DUT=$dut $SIM $file_list $top $unit_seed")
 done
 
-# top-level tests: name seed [plusargs]
-if [[ -f "$top_list" ]]; then
-  printf '%s\n' "-f rtl/bn_noc.f" "-f rtl/checkers.f" "-f dv/tb/tb.f" > "$out_dir/top.f"
+# test lists: name seed [plusargs], one file list and top module per list
+add_list() {
+  local list=$1 prefix=$2 top=$3 dut=$4
+  shift 4
+  if [[ ! -f "$list" ]]; then
+    echo "note: $list is missing, no $top tests"
+    return
+  fi
+  printf '%s\n' "$@" > "$out_dir/$top.f"
   while read -r name seed extra; do
     [[ -z "$name" || "$name" == \#* ]] && continue
-    names+=("$name.$seed")
-    commands+=("SIM_DUT=bn_noc $SIM $out_dir/top.f tb_top $seed +TEST=$name +SEED=$seed $extra")
-  done < "$top_list"
-else
-  echo "note: $top_list is missing, no top-level tests"
-fi
+    names+=("$prefix$name.$seed")
+    commands+=("SIM_DUT=$dut $SIM $out_dir/$top.f $top $seed +TEST=$name +SEED=$seed $extra")
+  done < "$list"
+}
+
+add_list "$top_list" "" tb_top bn_noc "-f rtl/bn_noc.f" "-f rtl/checkers.f" "-f dv/tb/tb.f"
+add_list dv/home/tests/home_tests.txt home/ tb_home bn_home \
+  "-f rtl/home/home.f" "-f rtl/home/home_checkers.f" "-f dv/ram/ram_models.f" "-f dv/home/tb/tb.f"
+add_list dv/home/tests/mesh_tests.txt home_mesh/ tb_home_mesh bn_noc \
+  "-f rtl/bn_noc.f" "-f rtl/checkers.f" "-f rtl/home/home.f" "-f rtl/home/home_checkers.f" \
+  "-f dv/ram/ram_models.f" "-f dv/home/mesh/mesh.f"
 
 # a known failure is listed by test name, or by name.seed for one seed alone
 is_known() {

@@ -36,7 +36,7 @@ run_mutant() {
     return
   fi
 
-  # unit:NAME runs dv/unit/NAME, top:NAME:SEED one top-level test
+  # unit:NAME runs dv/unit/NAME, top:NAME:SEED one top-level test, home:NAME:SEED one home test
   local command file_list top
   case $test in
     unit:*)
@@ -52,6 +52,15 @@ run_mutant() {
       file_list=top.f
       top=tb_top
       command="tools/sim.sh top.f tb_top $seed +TEST=$name +SEED=$seed"
+      ;;
+    home:*)
+      local rest=${test#home:}
+      local name=${rest%%:*} seed=${rest##*:}
+      printf '%s\n' "-f rtl/home/home.f" "-f rtl/home/home_checkers.f" "-f dv/ram/ram_models.f" \
+        "-f dv/home/tb/tb.f" > "$copy/home.f"
+      file_list=home.f
+      top=tb_home
+      command="tools/sim.sh home.f tb_home $seed +TEST=$name +SEED=$seed"
       ;;
     *)
       echo "$id $unit NOTEST $test" > "$copy/result"
@@ -100,7 +109,7 @@ for pass in top unit; do
   for row in "${rows[@]}"; do
     IFS=$'\t' read -r id unit file old new test <<< "$row"
     kind=unit
-    [[ $test == top:* ]] && kind=top
+    [[ $test == top:* || $test == home:* ]] && kind=top
     [[ $kind == "$pass" ]] || continue
     while (($(jobs -rp | wc -l) >= jobs_max)); do wait -n; done
     rm -f "$work/$id/result"
