@@ -249,7 +249,8 @@ memory interface accepts read data only while it is high. The response sender re
 sender does not read. ``lb_rdata`` holds the line in the cycle after a grant.
 
 Memory interface. ``tt_need_rd`` and ``tt_need_wr`` are picked round-robin. ``mi_rd_take_valid``
-and ``mi_wr_take_valid`` take a job when its request is loaded into the output register.
+and ``mi_wr_take_valid`` take a job: a read when its request is loaded into the output register, a write
+when its line buffer read starts, two cycles before its request is loaded.
 ``mi_rd_done_valid`` marks the read data written into the line buffer at that edge, and
 ``mi_wr_done_valid`` the write response. ``mi_rd_issued`` and ``mi_wr_issued`` report request
 handshakes to the counters.

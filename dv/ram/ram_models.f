@@ -1,0 +1,4 @@
+dv/ram/fakeram_256x128.v
+dv/ram/fakeregfile_32x46.v
+dv/ram/fakeregfile_64x64.v
+dv/ram/fakeregfile_128x64.v
