@@ -47,7 +47,7 @@ add_list "$top_list" "" tb_top bn_noc "-f rtl/bn_noc.f" "-f rtl/checkers.f" "-f 
 add_list dv/home/tests/home_tests.txt home/ tb_home bn_home \
   "-f rtl/home/home.f" "-f rtl/home/home_checkers.f" "-f dv/ram/ram_models.f" "-f dv/home/tb/tb.f"
 add_list dv/home/tests/mesh_tests.txt home_mesh/ tb_home_mesh bn_noc \
-  "-f rtl/bn_noc.f" "-f rtl/checkers.f" "-f rtl/home/home.f" "-f rtl/home/home_checkers.f" \
+  "-f rtl/bn_noc.f" "-f rtl/checkers.f" "-f rtl/home/home_units.f" "-f rtl/home/checkers/checkers.f" \
   "-f dv/ram/ram_models.f" "-f dv/home/mesh/mesh.f"
 
 # a known failure is listed by test name, or by name.seed for one seed alone

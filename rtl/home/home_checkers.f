@@ -1,6 +1,2 @@
-rtl/home/checkers/bn_home_rsp_out_chk.sv
-rtl/home/checkers/bn_home_regs_chk.sv
 rtl/checkers/bn_rr_arb_chk.sv
-rtl/home/checkers/bn_home_intake_chk.sv
-rtl/home/checkers/bn_home_lbuf_chk.sv
-rtl/home/checkers/bn_home_mem_chk.sv
+-f rtl/home/checkers/checkers.f
