@@ -1,0 +1,852 @@
+`timescale 1ns / 1ps
+
+module tb_home #(
+    parameter int SETS = 256,
+    parameter int WAYS = 8,
+    parameter int MAX_OUT = 2,
+    parameter int HOME = 45
+);
+  import bn_home_ref_pkg::*;
+  import bn_home_tb_pkg::*;
+
+  localparam int NODES = 64;
+  localparam realtime CLOCK_HIGH = 1.388ns;
+  localparam realtime CLOCK_LOW = 1.389ns;
+  localparam int RESET_CYCLES = 6;
+  localparam int SETTLE_CYCLES = 40;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  // network lanes, node n in lane n
+  wire [NODES-1:0] req_tx_valid;
+  wire [NODES-1:0] req_tx_ready;
+  wire [NODES*6-1:0] req_tx_dst;
+  wire [NODES*8-1:0] req_tx_tag;
+  wire [NODES*40-1:0] req_tx_addr;
+  wire [NODES-1:0] req_rx_valid;
+  wire [NODES-1:0] req_rx_ready;
+  wire [NODES*6-1:0] req_rx_src;
+  wire [NODES*8-1:0] req_rx_tag;
+  wire [NODES*40-1:0] req_rx_addr;
+  wire [NODES-1:0] snp_tx_valid;
+  wire [NODES-1:0] snp_tx_ready;
+  wire [NODES*64-1:0] snp_tx_mask;
+  wire [NODES*8-1:0] snp_tx_tag;
+  wire [NODES*40-1:0] snp_tx_addr;
+  wire [NODES-1:0] snp_rx_valid;
+  wire [NODES-1:0] snp_rx_ready;
+  wire [NODES*6-1:0] snp_rx_src;
+  wire [NODES*8-1:0] snp_rx_tag;
+  wire [NODES*40-1:0] snp_rx_addr;
+  wire [NODES-1:0] rsp_tx_valid;
+  wire [NODES-1:0] rsp_tx_ready;
+  wire [NODES*6-1:0] rsp_tx_dst;
+  wire [NODES*8-1:0] rsp_tx_tag;
+  wire [NODES*40-1:0] rsp_tx_addr;
+  wire [NODES-1:0] rsp_tx_line;
+  wire [NODES*512-1:0] rsp_tx_data;
+  wire [NODES-1:0] rsp_rx_valid;
+  wire [NODES-1:0] rsp_rx_ready;
+  wire [NODES*6-1:0] rsp_rx_src;
+  wire [NODES*8-1:0] rsp_rx_tag;
+  wire [NODES*40-1:0] rsp_rx_addr;
+  wire [NODES-1:0] rsp_rx_line;
+  wire [NODES*512-1:0] rsp_rx_data;
+
+  // home ports
+  logic home_req_rx_valid;
+  logic home_req_rx_ready;
+  logic [5:0] home_req_rx_src;
+  logic [7:0] home_req_rx_tag;
+  logic [39:0] home_req_rx_addr;
+  logic home_snp_tx_valid;
+  logic home_snp_tx_ready;
+  logic [63:0] home_snp_tx_mask;
+  logic [7:0] home_snp_tx_tag;
+  logic [39:0] home_snp_tx_addr;
+  logic home_rsp_tx_valid;
+  logic home_rsp_tx_ready;
+  logic [5:0] home_rsp_tx_dst;
+  logic [7:0] home_rsp_tx_tag;
+  logic [39:0] home_rsp_tx_addr;
+  logic home_rsp_tx_line;
+  logic [511:0] home_rsp_tx_data;
+  logic home_rsp_rx_valid;
+  logic home_rsp_rx_ready;
+  logic [5:0] home_rsp_rx_src;
+  logic [7:0] home_rsp_rx_tag;
+  logic [39:0] home_rsp_rx_addr;
+  logic home_rsp_rx_line;
+  logic [511:0] home_rsp_rx_data;
+
+  logic mem_rd_req_valid;
+  logic mem_rd_req_ready;
+  logic [39:0] mem_rd_req_addr;
+  logic [4:0] mem_rd_req_id;
+  logic mem_rd_rsp_valid;
+  logic mem_rd_rsp_ready;
+  logic [4:0] mem_rd_rsp_id;
+  logic [511:0] mem_rd_rsp_data;
+  logic mem_wr_req_valid;
+  logic mem_wr_req_ready;
+  logic [39:0] mem_wr_req_addr;
+  logic [4:0] mem_wr_req_id;
+  logic [511:0] mem_wr_req_data;
+  logic mem_wr_rsp_valid;
+  logic mem_wr_rsp_ready;
+  logic [4:0] mem_wr_rsp_id;
+
+  longint cycle_count = 0;
+  longint cycle_budget = 200000;
+  longint release_edge = -1;
+  int release_edges = 0;
+  logic running;
+  event started;
+
+  string test_name = "smoke";
+  int seed = 1;
+  bn_home_ref model;
+
+  bn_home #(
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .MAX_OUT(MAX_OUT)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .req_rx_valid(home_req_rx_valid),
+      .req_rx_ready(home_req_rx_ready),
+      .req_rx_src(home_req_rx_src),
+      .req_rx_tag(home_req_rx_tag),
+      .req_rx_addr(home_req_rx_addr),
+      .snp_tx_valid(home_snp_tx_valid),
+      .snp_tx_ready(home_snp_tx_ready),
+      .snp_tx_mask(home_snp_tx_mask),
+      .snp_tx_tag(home_snp_tx_tag),
+      .snp_tx_addr(home_snp_tx_addr),
+      .rsp_tx_valid(home_rsp_tx_valid),
+      .rsp_tx_ready(home_rsp_tx_ready),
+      .rsp_tx_dst(home_rsp_tx_dst),
+      .rsp_tx_tag(home_rsp_tx_tag),
+      .rsp_tx_addr(home_rsp_tx_addr),
+      .rsp_tx_line(home_rsp_tx_line),
+      .rsp_tx_data(home_rsp_tx_data),
+      .rsp_rx_valid(home_rsp_rx_valid),
+      .rsp_rx_ready(home_rsp_rx_ready),
+      .rsp_rx_src(home_rsp_rx_src),
+      .rsp_rx_tag(home_rsp_rx_tag),
+      .rsp_rx_addr(home_rsp_rx_addr),
+      .rsp_rx_line(home_rsp_rx_line),
+      .rsp_rx_data(home_rsp_rx_data),
+      .mem_rd_req_valid(mem_rd_req_valid),
+      .mem_rd_req_ready(mem_rd_req_ready),
+      .mem_rd_req_addr(mem_rd_req_addr),
+      .mem_rd_req_id(mem_rd_req_id),
+      .mem_rd_rsp_valid(mem_rd_rsp_valid),
+      .mem_rd_rsp_ready(mem_rd_rsp_ready),
+      .mem_rd_rsp_id(mem_rd_rsp_id),
+      .mem_rd_rsp_data(mem_rd_rsp_data),
+      .mem_wr_req_valid(mem_wr_req_valid),
+      .mem_wr_req_ready(mem_wr_req_ready),
+      .mem_wr_req_addr(mem_wr_req_addr),
+      .mem_wr_req_id(mem_wr_req_id),
+      .mem_wr_req_data(mem_wr_req_data),
+      .mem_wr_rsp_valid(mem_wr_rsp_valid),
+      .mem_wr_rsp_ready(mem_wr_rsp_ready),
+      .mem_wr_rsp_id(mem_wr_rsp_id)
+  );
+
+  bn_home_net #(
+      .NODES(NODES),
+      .STREAM_NODE(HOME)
+  ) net (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_tx_valid(req_tx_valid),
+      .req_tx_ready(req_tx_ready),
+      .req_tx_dst(req_tx_dst),
+      .req_tx_tag(req_tx_tag),
+      .req_tx_addr(req_tx_addr),
+      .req_rx_valid(req_rx_valid),
+      .req_rx_ready(req_rx_ready),
+      .req_rx_src(req_rx_src),
+      .req_rx_tag(req_rx_tag),
+      .req_rx_addr(req_rx_addr),
+      .snp_tx_valid(snp_tx_valid),
+      .snp_tx_ready(snp_tx_ready),
+      .snp_tx_mask(snp_tx_mask),
+      .snp_tx_tag(snp_tx_tag),
+      .snp_tx_addr(snp_tx_addr),
+      .snp_rx_valid(snp_rx_valid),
+      .snp_rx_ready(snp_rx_ready),
+      .snp_rx_src(snp_rx_src),
+      .snp_rx_tag(snp_rx_tag),
+      .snp_rx_addr(snp_rx_addr),
+      .rsp_tx_valid(rsp_tx_valid),
+      .rsp_tx_ready(rsp_tx_ready),
+      .rsp_tx_dst(rsp_tx_dst),
+      .rsp_tx_tag(rsp_tx_tag),
+      .rsp_tx_addr(rsp_tx_addr),
+      .rsp_tx_line(rsp_tx_line),
+      .rsp_tx_data(rsp_tx_data),
+      .rsp_rx_valid(rsp_rx_valid),
+      .rsp_rx_ready(rsp_rx_ready),
+      .rsp_rx_src(rsp_rx_src),
+      .rsp_rx_tag(rsp_rx_tag),
+      .rsp_rx_addr(rsp_rx_addr),
+      .rsp_rx_line(rsp_rx_line),
+      .rsp_rx_data(rsp_rx_data)
+  );
+
+  bn_home_mem_bfm mem (
+      .home(HOME),
+      .clk(clk),
+      .rst_n(rst_n),
+      .mem_rd_req_valid(mem_rd_req_valid),
+      .mem_rd_req_ready(mem_rd_req_ready),
+      .mem_rd_req_addr(mem_rd_req_addr),
+      .mem_rd_req_id(mem_rd_req_id),
+      .mem_rd_rsp_valid(mem_rd_rsp_valid),
+      .mem_rd_rsp_ready(mem_rd_rsp_ready),
+      .mem_rd_rsp_id(mem_rd_rsp_id),
+      .mem_rd_rsp_data(mem_rd_rsp_data),
+      .mem_wr_req_valid(mem_wr_req_valid),
+      .mem_wr_req_ready(mem_wr_req_ready),
+      .mem_wr_req_addr(mem_wr_req_addr),
+      .mem_wr_req_id(mem_wr_req_id),
+      .mem_wr_req_data(mem_wr_req_data),
+      .mem_wr_rsp_valid(mem_wr_rsp_valid),
+      .mem_wr_rsp_ready(mem_wr_rsp_ready),
+      .mem_wr_rsp_id(mem_wr_rsp_id)
+  );
+
+  bn_apb_bfm apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .running(running),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  for (genvar n = 0; n < NODES; n++) begin : node
+    if (n == HOME) begin : home
+      assign home_req_rx_valid = req_rx_valid[n];
+      assign req_rx_ready[n] = home_req_rx_ready;
+      assign home_req_rx_src = req_rx_src[n*6+:6];
+      assign home_req_rx_tag = req_rx_tag[n*8+:8];
+      assign home_req_rx_addr = req_rx_addr[n*40+:40];
+      assign snp_tx_valid[n] = home_snp_tx_valid;
+      assign home_snp_tx_ready = snp_tx_ready[n];
+      assign snp_tx_mask[n*64+:64] = home_snp_tx_mask;
+      assign snp_tx_tag[n*8+:8] = home_snp_tx_tag;
+      assign snp_tx_addr[n*40+:40] = home_snp_tx_addr;
+      assign rsp_tx_valid[n] = home_rsp_tx_valid;
+      assign home_rsp_tx_ready = rsp_tx_ready[n];
+      assign rsp_tx_dst[n*6+:6] = home_rsp_tx_dst;
+      assign rsp_tx_tag[n*8+:8] = home_rsp_tx_tag;
+      assign rsp_tx_addr[n*40+:40] = home_rsp_tx_addr;
+      assign rsp_tx_line[n] = home_rsp_tx_line;
+      assign rsp_tx_data[n*512+:512] = home_rsp_tx_data;
+      assign home_rsp_rx_valid = rsp_rx_valid[n];
+      assign rsp_rx_ready[n] = home_rsp_rx_ready;
+      assign home_rsp_rx_src = rsp_rx_src[n*6+:6];
+      assign home_rsp_rx_tag = rsp_rx_tag[n*8+:8];
+      assign home_rsp_rx_addr = rsp_rx_addr[n*40+:40];
+      assign home_rsp_rx_line = rsp_rx_line[n];
+      assign home_rsp_rx_data = rsp_rx_data[n*512+:512];
+
+      // the home never sends REQ and never receives SNP
+      assign req_tx_valid[n] = 1'b0;
+      assign req_tx_dst[n*6+:6] = '0;
+      assign req_tx_tag[n*8+:8] = '0;
+      assign req_tx_addr[n*40+:40] = '0;
+      assign snp_rx_ready[n] = 1'b1;
+    end else begin : cache
+      bn_home_cache_bfm bfm (
+          .node(n),
+          .clk(clk),
+          .rst_n(rst_n),
+          .req_tx_valid(req_tx_valid[n]),
+          .req_tx_ready(req_tx_ready[n]),
+          .req_tx_dst(req_tx_dst[n*6+:6]),
+          .req_tx_tag(req_tx_tag[n*8+:8]),
+          .req_tx_addr(req_tx_addr[n*40+:40]),
+          .snp_rx_valid(snp_rx_valid[n]),
+          .snp_rx_ready(snp_rx_ready[n]),
+          .snp_rx_src(snp_rx_src[n*6+:6]),
+          .snp_rx_tag(snp_rx_tag[n*8+:8]),
+          .snp_rx_addr(snp_rx_addr[n*40+:40]),
+          .rsp_tx_valid(rsp_tx_valid[n]),
+          .rsp_tx_ready(rsp_tx_ready[n]),
+          .rsp_tx_dst(rsp_tx_dst[n*6+:6]),
+          .rsp_tx_tag(rsp_tx_tag[n*8+:8]),
+          .rsp_tx_addr(rsp_tx_addr[n*40+:40]),
+          .rsp_tx_line(rsp_tx_line[n]),
+          .rsp_tx_data(rsp_tx_data[n*512+:512]),
+          .rsp_rx_valid(rsp_rx_valid[n]),
+          .rsp_rx_ready(rsp_rx_ready[n]),
+          .rsp_rx_src(rsp_rx_src[n*6+:6]),
+          .rsp_rx_tag(rsp_rx_tag[n*8+:8]),
+          .rsp_rx_addr(rsp_rx_addr[n*40+:40]),
+          .rsp_rx_line(rsp_rx_line[n]),
+          .rsp_rx_data(rsp_rx_data[n*512+:512])
+      );
+
+      // a cache never receives REQ and never sends SNP
+      assign req_rx_ready[n] = 1'b1;
+      assign snp_tx_valid[n] = 1'b0;
+      assign snp_tx_mask[n*64+:64] = '0;
+      assign snp_tx_tag[n*8+:8] = '0;
+      assign snp_tx_addr[n*40+:40] = '0;
+    end
+  end
+
+  // clock, 2.777 ns
+  always begin
+    #(CLOCK_LOW) clk = 1'b1;
+    #(CLOCK_HIGH) clk = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_edges <= 0;
+    end else if (release_edges < 2) begin
+      release_edges <= release_edges + 1;
+    end
+  end
+
+  assign running = rst_n && release_edges >= 2;
+
+  // port monitor: events go to the model in the order inputs, then outputs
+  longint rsp_offer_edge = -1;
+  bit rsp_line_taken = 1'b0;
+  longint rsp_rx_low = 0;
+  longint mem_rd_rsp_wrong = 0;
+  longint req_rx_low = 0;
+  longint other_ready_low = 0;
+  longint hold_broken = 0;
+  longint reset_outputs_bad = 0;
+  bit power_on_edge_seen = 1'b0;
+  longint apb_start = 0;
+  bit [575:0] last_snp;
+  bit [575:0] last_rsp;
+  bit [575:0] last_rd;
+  bit [575:0] last_wr;
+  bit snp_pending = 1'b0;
+  bit rsp_pending = 1'b0;
+  bit rd_pending = 1'b0;
+  bit wr_pending = 1'b0;
+
+  function automatic bit reset_outputs_low();
+    return home_req_rx_ready === 1'b0 && home_rsp_rx_ready === 1'b0 &&
+        mem_rd_rsp_ready === 1'b0 && mem_wr_rsp_ready === 1'b0 && home_snp_tx_valid === 1'b0 &&
+        home_rsp_tx_valid === 1'b0 && mem_rd_req_valid === 1'b0 && mem_wr_req_valid === 1'b0 &&
+        pready === 1'b0;
+  endfunction
+
+  function automatic void report_reset_outputs(string when);
+    reset_outputs_bad++;
+    fail($sformatf(
+         "%s: a ready, send valid or pready is not low (%b%b%b%b %b%b%b%b %b)",
+         when,
+         home_req_rx_ready,
+         home_rsp_rx_ready,
+         mem_rd_rsp_ready,
+         mem_wr_rsp_ready,
+         home_snp_tx_valid,
+         home_rsp_tx_valid,
+         mem_rd_req_valid,
+         mem_wr_req_valid,
+         pready
+         ));
+  endfunction
+
+  always @(posedge clk) begin
+    cycle_count++;
+    now = cycle_count;
+    bn_home_tb_pkg::cycle = cycle_count;
+    bn_tb_pkg::reset_checks <= 1'b1;
+    if (cycle_count == cycle_budget) watchdog();
+
+    // At power-on the outputs are low only after the first edge with rst_n low, because an
+    // internal reset that starts low from a random state sees no falling edge.
+    if (!running) begin
+      if (power_on_edge_seen && !reset_outputs_low()) report_reset_outputs("reset");
+      if (!rst_n) power_on_edge_seen = 1'b1;
+    end else begin
+      if (release_edges == 2 && release_edge < 0) begin
+        release_edge = cycle_count - 1;
+        model.released(release_edge);
+      end
+      monitor_inputs();
+      monitor_outputs();
+      monitor_readies();
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && release_edges == 1)->started;
+  end
+
+  bit trace = 1'b0;
+
+  function automatic void monitor_inputs();
+    if (trace) trace_edge();
+    if (home_req_rx_valid && home_req_rx_ready) begin
+      model.on_req(home_req_rx_src, home_req_rx_tag, home_req_rx_addr);
+    end
+    if (home_rsp_rx_valid && home_rsp_rx_ready) begin
+      model.on_rsp_in(home_rsp_rx_src, home_rsp_rx_tag, home_rsp_rx_addr, home_rsp_rx_line,
+                      home_rsp_rx_data);
+    end
+    if (mem_rd_rsp_valid && mem_rd_rsp_ready)
+      model.on_mem_read_data(mem_rd_rsp_id, mem_rd_rsp_data);
+    if (mem_wr_rsp_valid && mem_wr_rsp_ready) model.on_mem_write_done(mem_wr_rsp_id);
+    if (psel && !penable) apb_start = cycle_count - 1;
+    if (psel && penable && pready) begin
+      model.on_apb(pwrite, paddr, pwdata, prdata, pslverr, apb_start);
+    end
+  endfunction
+
+  // +TRACE prints every transfer at the home's ports
+  function automatic void trace_edge();
+    if (home_req_rx_valid && home_req_rx_ready) begin
+      $display("%0d: REQ  %s from %0d 0x%010h", cycle_count, req_name(home_req_rx_tag[7:5]),
+               home_req_rx_src, home_req_rx_addr);
+    end
+    if (home_rsp_rx_valid && home_rsp_rx_ready) begin
+      $display("%0d: RSP< %s.%0d from %0d 0x%010h line %0b", cycle_count, ack_name(
+               home_rsp_rx_tag[7:5]), home_rsp_rx_tag[4:0], home_rsp_rx_src, home_rsp_rx_addr,
+               home_rsp_rx_line);
+    end
+    if (home_snp_tx_valid && home_snp_tx_ready) begin
+      $display("%0d: SNP  op %0d.%0d mask %016h 0x%010h", cycle_count, home_snp_tx_tag[7:5],
+               home_snp_tx_tag[4:0], home_snp_tx_mask, home_snp_tx_addr);
+    end
+    if (home_rsp_tx_valid && home_rsp_tx_ready) begin
+      $display("%0d: RSP> %s.%0d to %0d 0x%010h line %0b", cycle_count, rsp_name(
+               home_rsp_tx_tag[7:5]), home_rsp_tx_tag[4:0], home_rsp_tx_dst, home_rsp_tx_addr,
+               home_rsp_tx_line);
+    end
+    if (mem_rd_req_valid && mem_rd_req_ready) begin
+      $display("%0d: MRD  id %0d 0x%010h", cycle_count, mem_rd_req_id, mem_rd_req_addr);
+    end
+    if (mem_rd_rsp_valid && mem_rd_rsp_ready)
+      $display("%0d: MRD< id %0d", cycle_count, mem_rd_rsp_id);
+    if (mem_wr_req_valid && mem_wr_req_ready) begin
+      $display("%0d: MWR  id %0d 0x%010h", cycle_count, mem_wr_req_id, mem_wr_req_addr);
+    end
+    if (mem_wr_rsp_valid && mem_wr_rsp_ready)
+      $display("%0d: MWR< id %0d", cycle_count, mem_wr_rsp_id);
+  endfunction
+
+  function automatic void check_hold(string port, bit pending, bit valid, bit [575:0] fields,
+                                     bit [575:0] last);
+    if (pending && !valid) begin
+      hold_broken++;
+      fail($sformatf("%s valid dropped before its transfer", port));
+    end else if (pending && fields != last) begin
+      hold_broken++;
+      fail($sformatf("%s fields changed before the transfer", port));
+    end
+  endfunction
+
+  function automatic void monitor_outputs();
+    bit [575:0] fields;
+
+    if ($isunknown(
+            {home_snp_tx_valid, home_rsp_tx_valid, mem_rd_req_valid, mem_wr_req_valid}
+        )) begin
+      fail("a send valid of the home is unknown");
+    end
+
+    fields = 576'({home_snp_tx_mask, home_snp_tx_tag, home_snp_tx_addr});
+    check_hold("SNP send", snp_pending, home_snp_tx_valid, fields, last_snp);
+    last_snp = fields;
+    snp_pending = home_snp_tx_valid && !home_snp_tx_ready;
+    if (home_snp_tx_valid && home_snp_tx_ready) begin
+      model.on_snp(home_snp_tx_mask, home_snp_tx_tag, home_snp_tx_addr);
+    end
+
+    // the data of an RSP without the line flag is unspecified
+    fields = {
+      home_rsp_tx_line ? home_rsp_tx_data : 512'd0,
+      64'({home_rsp_tx_dst, home_rsp_tx_tag, home_rsp_tx_addr, home_rsp_tx_line})
+    };
+    check_hold("RSP send", rsp_pending, home_rsp_tx_valid, fields, last_rsp);
+    last_rsp = fields;
+    if (home_rsp_tx_valid && rsp_offer_edge < 0) rsp_offer_edge = cycle_count;
+    if (home_rsp_tx_valid && home_rsp_tx_ready) begin
+      model.on_rsp_out(home_rsp_tx_dst, home_rsp_tx_tag, home_rsp_tx_addr, home_rsp_tx_line,
+                       home_rsp_tx_data, rsp_offer_edge);
+      rsp_offer_edge = -1;
+    end
+    rsp_pending = home_rsp_tx_valid && !home_rsp_tx_ready;
+
+    fields = 576'({mem_rd_req_addr, mem_rd_req_id});
+    check_hold("memory read request", rd_pending, mem_rd_req_valid, fields, last_rd);
+    last_rd = fields;
+    rd_pending = mem_rd_req_valid && !mem_rd_req_ready;
+    if (mem_rd_req_valid && mem_rd_req_ready) model.on_mem_read(mem_rd_req_addr, mem_rd_req_id);
+
+    fields = {mem_wr_req_data, 64'({mem_wr_req_addr, mem_wr_req_id})};
+    check_hold("memory write request", wr_pending, mem_wr_req_valid, fields, last_wr);
+    last_wr = fields;
+    wr_pending = mem_wr_req_valid && !mem_wr_req_ready;
+    if (mem_wr_req_valid && mem_wr_req_ready) begin
+      model.on_mem_write(mem_wr_req_addr, mem_wr_req_id, mem_wr_req_data);
+    end
+  endfunction
+
+  // readies after reset: REQ receive is never full with caches that keep the rules
+  function automatic void monitor_readies();
+    if (home_req_rx_ready !== 1'b1) begin
+      req_rx_low++;
+      if (req_rx_low <= 3) fail("req_rx_ready low although no cache exceeds MAX_OUT");
+    end
+    if (home_rsp_rx_ready !== 1'b1 || mem_wr_rsp_ready !== 1'b1) begin
+      other_ready_low++;
+      if (other_ready_low <= 3) fail("rsp_rx_ready or mem_wr_rsp_ready low after reset");
+    end
+    if (mem_rd_rsp_ready !== !rsp_line_taken) begin
+      mem_rd_rsp_wrong++;
+      if (mem_rd_rsp_wrong <= 3) begin
+        fail($sformatf(
+             "mem_rd_rsp_ready %b, a line RSP was %0staken at the previous edge",
+             mem_rd_rsp_ready,
+             rsp_line_taken ? "" : "not "
+             ));
+      end
+    end
+    rsp_line_taken = home_rsp_rx_valid && home_rsp_rx_ready && home_rsp_rx_line;
+  endfunction
+
+  // timing helpers
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // returns just after E2, so the caller acts in the first cycle of operation
+  task automatic wait_start();
+    @(started);
+  endtask
+
+  function automatic bit bench_idle();
+    foreach (caches[n]) if (caches[n] != null && !caches[n].idle()) return 1'b0;
+    return net.idle() && mem.idle() && !model.busy();
+  endfunction
+
+  task automatic wait_quiet(int budget, string what);
+    int waited = 0;
+    int calm = 0;
+    while (calm < 12 && waited < budget) begin
+      @(posedge clk);
+      waited++;
+      if (bench_idle()) calm++;
+      else calm = 0;
+    end
+    if (calm < 12) begin
+      fail($sformatf("%s: traffic not finished after %0d cycles", what, budget));
+      report_stuck();
+    end else begin
+      pass();
+    end
+  endtask
+
+  function automatic void report_stuck();
+    int shown = 0;
+    foreach (caches[n]) begin
+      if (caches[n] == null || caches[n].idle() || shown >= 6) continue;
+      shown++;
+      $display("  cache %0d: %0d outstanding, %0d REQ and %0d RSP queued, held %0d/%0d/%0d", n,
+               caches[n].outstanding.size(), caches[n].req_queue.size(), caches[n].rsp_queue.size(),
+               caches[n].held_acks.size(), caches[n].held_comp.size(), caches[n].held_wb.size());
+      foreach (caches[n].outstanding[addr]) begin
+        $display("    %s 0x%010h since cycle %0d", req_name(caches[n].outstanding[addr].op), addr,
+                 caches[n].outstanding[addr].stamp);
+      end
+    end
+    $display("  net idle %0b, memory idle %0b, model busy %0b", net.idle(), mem.idle(),
+             model.busy());
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (model.txns[i] != null) begin
+        $display("  open: %s, snoop %0b acks %0d/%0d, response %0b", model.txns[i].name(),
+                 model.txns[i].snp_sent, model.txns[i].acks, model.txns[i].acks_expected,
+                 model.txns[i].rsp_sent);
+      end
+    end
+  endfunction
+
+  // registers, pslverr expected as the model predicts it; read data is checked by the model
+  task automatic reg_read(input bit [11:0] addr, output bit [31:0] data);
+    apb.apb_read(addr, data, model.expect_pslverr(1'b0, addr, '0));
+  endtask
+
+  task automatic reg_write(input bit [11:0] addr, input bit [31:0] data);
+    apb.apb_write(addr, data, model.expect_pslverr(1'b1, addr, data));
+  endtask
+
+  task automatic read_counters();
+    bit [31:0] value;
+    for (int k = 0; k < NUM_COUNTERS; k++) reg_read(REG_CNT + 12'(4 * k), value);
+  endtask
+
+  task automatic read_error_log();
+    bit [31:0] value;
+    reg_read(REG_ERR_STATUS, value);
+    reg_read(REG_ERR_INFO, value);
+    reg_read(REG_ERR_ADDR_LO, value);
+    reg_read(REG_ERR_ADDR_HI, value);
+  endtask
+
+  task automatic clear_errors();
+    reg_write(REG_ERR_STATUS, 32'hff);
+  endtask
+
+  // a request under the cache rules, answered before the task returns
+  task automatic serve(int node, int op, bit [39:0] addr, string what, int budget = 4000);
+    int waited = 0;
+    if (!caches[node].request(op, addr)) begin
+      fail($sformatf("%s: cache %0d may not send %s for 0x%010h", what, node, req_name(op), addr));
+      return;
+    end
+    while (caches[node].outstanding.exists(
+        addr
+    ) && waited < budget) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!caches[node].outstanding.exists(addr), $sformatf(
+          "%s: %s of cache %0d for 0x%010h unanswered", what, req_name(op), node, addr));
+  endtask
+
+  function automatic int last_response(int node);
+    int size = caches[node].rsp_log.size();
+    return size == 0 ? -1 : int'(caches[node].rsp_log[size-1].tag[7:5]);
+  endfunction
+
+  task automatic expect_response(int node, int op, string what);
+    int seen = last_response(node);
+    if (seen != op) begin
+      fail($sformatf(
+           "%s: cache %0d got %s, expected %s",
+           what,
+           node,
+           seen < 0 ? "nothing" : rsp_name(
+               seen
+           ),
+           rsp_name(
+               op
+           )
+           ));
+    end else begin
+      pass();
+    end
+  endtask
+
+  // every cache gives up what it holds
+  task automatic flush_caches(int budget, string what);
+    int waited = 0;
+    bit holding = 1'b1;
+    foreach (caches[n]) if (caches[n] != null) caches[n].flushing = 1'b1;
+    while (holding && waited < budget) begin
+      @(posedge clk);
+      waited++;
+      holding = 1'b0;
+      foreach (caches[n]) if (caches[n] != null && caches[n].holds_any()) holding = 1'b1;
+    end
+    foreach (caches[n]) if (caches[n] != null) caches[n].flushing = 1'b0;
+    check(!holding, $sformatf("%s: caches still hold lines after %0d cycles", what, budget));
+    wait_quiet(budget, what);
+  endtask
+
+  // After a flush the directory must hold nothing: one RD_UNIQUE per line, and the model
+  // rejects any snoop other than a back-invalidation. Stale holders are otherwise only seen by
+  // a later snoop.
+  task automatic probe_directory(string what);
+    bit [39:0] lines[$];
+    int node = 0;
+    foreach (truth.value[addr]) lines.push_back(addr);
+    foreach (lines[i]) begin
+      do node = (node + 1) % NODES; while (caches[node] == null);
+      if (!caches[node].request(RD_UNIQUE, lines[i])) begin
+        wait_quiet(20000, what);
+        check(caches[node].request(RD_UNIQUE, lines[i]), {what, ": probe request"});
+      end
+    end
+    wait_quiet(20000, what);
+    flush_caches(20000, {what, " after the probe"});
+  endtask
+
+  // memory against the last written value of every line
+  function automatic void check_memory(string what);
+    bn_home_memory memory = memories[HOME];
+    int wrong = 0;
+    foreach (truth.value[addr]) begin
+      if (memory.read(addr) != truth.value[addr]) begin
+        wrong++;
+        if (wrong <= 5) begin
+          fail($sformatf(
+               "%s: memory holds %s at 0x%010h, last written %s",
+               what,
+               short_line(
+                   memory.read(addr)
+               ),
+               addr,
+               short_line(
+                   truth.value[addr]
+               )
+               ));
+        end
+      end
+    end
+    if (wrong == 0) pass();
+  endfunction
+
+  // counters, error log and status, each read checked by the model
+  task automatic check_registers_idle();
+    bit [31:0] value;
+    wait_cycles(LOG_DELAY + 4);
+    read_counters();
+    read_error_log();
+    reg_read(REG_STATUS, value);
+  endtask
+
+  task automatic expect_no_errors(string what);
+    check_value({what, ": errors the model predicts"}, model.err_status, 0);
+  endtask
+
+  // lines drawn in a few sets, so that requests collide and ways run out
+  function automatic void make_pool(int count, int sets_used, ref bit [39:0] lines[$]);
+    int set_base = $urandom_range(SETS - 1);
+    lines.delete();
+    for (int i = 0; i < count; i++) begin
+      int set = (set_base + (i % sets_used) * 37) % SETS;
+      lines.push_back(system.line_addr(40'($urandom_range(32'hffff, 1)) << 3, set));
+    end
+  endfunction
+
+  // reset of the home, its caches, the network and the memory, asserted and released between edges
+  task automatic reset_all(int cycles);
+    @(posedge clk);
+    #(CLOCK_HIGH / 3);
+    rst_n = 1'b0;
+    #(0.1ns);
+    if (!reset_outputs_low()) report_reset_outputs("just after reset was asserted");
+    snp_pending = 1'b0;
+    rsp_pending = 1'b0;
+    rd_pending = 1'b0;
+    wr_pending = 1'b0;
+    rsp_offer_edge = -1;
+    rsp_line_taken = 1'b0;
+    foreach (caches[n]) if (caches[n] != null) caches[n].reset();
+    foreach (truth.value[addr]) truth.reload(addr, memories[HOME].read(addr));
+    model.reset();
+    release_edge = -1;
+    repeat (cycles) @(posedge clk);
+    #(CLOCK_HIGH / 2);
+    rst_n = 1'b1;
+  endtask
+
+  `include "home_smoke.svh"
+  `include "home_random.svh"
+  `include "home_all_sharers.svh"
+  `include "home_errors.svh"
+  `include "home_reset_mid.svh"
+  `include "home_registers.svh"
+
+  task automatic summary();
+    longint failed = checks_failed + bn_tb_pkg::errors;
+    $display("%s: %0d cycles, %0d cache stores, %0d memory reads, %0d memory writes", test_name,
+             cycle_count, truth.store_count, memories[HOME].reads, memories[HOME].writes);
+    $display("%0d passed, %0d failed", checks_passed, failed);
+  endtask
+
+  task automatic watchdog();
+    checks_failed++;
+    summary();
+    $display("TEST %s FAILED", test_name);
+    $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, cycle_budget);
+  endtask
+
+  task automatic finish_test();
+    wait_cycles(SETTLE_CYCLES);
+    check_value("cycles with a home port rule broken", hold_broken + reset_outputs_bad, 0);
+    summary();
+    if (checks_failed + bn_tb_pkg::errors == 0) begin
+      $display("TEST %s PASSED", test_name);
+      $finish;
+    end else begin
+      $display("TEST %s FAILED", test_name);
+      $fatal(1, "test %s failed", test_name);
+    end
+  endtask
+
+  initial begin
+    longint budget;
+
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("SEED=%d", seed));
+    trace = $test$plusargs("TRACE");
+    void'($urandom(seed));
+    system = new(SETS, MAX_OUT, HOME);
+    net_ctl = new();
+    memories[HOME] = new();
+    for (int n = 0; n < NODES; n++) if (n != HOME) caches[n] = new(n);
+    model = new(HOME, SETS, WAYS, system.cache_nodes);
+
+    case (test_name)
+      "random": cycle_budget = 120000;
+      "reset_mid": cycle_budget = 60000;
+      default: cycle_budget = 40000;
+    endcase
+    if ($value$plusargs("CYCLES=%d", budget)) cycle_budget = budget;
+    $display("test %s, seed %0d, home %0d, SETS %0d WAYS %0d MAX_OUT %0d", test_name, seed, HOME,
+             SETS, WAYS, MAX_OUT);
+
+    // power-on reset, asserted after time zero as a falling stamp, also in a two-state start
+    #(0.1ns);
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    #(CLOCK_HIGH / 2);
+    rst_n = 1'b1;
+    wait_start();
+
+    case (test_name)
+      "smoke": test_smoke();
+      "random": test_random();
+      "all_sharers": test_all_sharers();
+      "errors": test_errors();
+      "reset_mid": test_reset_mid();
+      "registers": test_registers();
+      default: fail($sformatf("no test named %s", test_name));
+    endcase
+
+    finish_test();
+  end
+
+endmodule
