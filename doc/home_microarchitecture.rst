@@ -228,7 +228,7 @@ same cycle), ``dr_d4_snp_data``, ``dr_d4_rd``, ``dr_d4_rd_clean``, ``dr_d4_rsp``
 Snoop sender. ``dr_snp_valid`` pushes a snoop (index, opcode, mask, address). At most one snoop per
 entry is queued, so the 32-entry queue never overflows and has no ready. The popcount of the mask
 is registered ahead of the send register, and ``sn_cnt_valid`` loads the entry's ack count in the
-cycle of the SNP send handshake, so an ack that arrives before its snoop was sent finds no ack
+cycle after the SNP send handshake, so an ack that arrives before its snoop was sent finds no ack
 expected. ``sn_sent`` and ``sn_targets`` report the handshake and the number of targets.
 
 Response intake. The received RSP is registered. In the next cycle (R1) the index selects the

@@ -164,6 +164,7 @@ module bn_home (
   wire [TT_ENTRIES-1:0] tt_exp_cack;
   wire [TT_ENTRIES-1:0] tt_exp_wbd;
   wire [TT_ENTRIES-1:0] tt_wbd_keep;
+  wire [TT_ENTRIES-1:0] tt_binv;
   wire [TT_ENTRIES-1:0] tt_need_rd;
   wire [TT_ENTRIES-1:0] tt_need_wr;
   wire tt_rsp_valid;
@@ -362,6 +363,7 @@ module bn_home (
       .tt_exp_cack     (tt_exp_cack),
       .tt_exp_wbd      (tt_exp_wbd),
       .tt_wbd_keep     (tt_wbd_keep),
+      .tt_binv         (tt_binv),
       .ri_ev_valid     (ri_ev_valid),
       .ri_ev_idx       (ri_ev_idx),
       .ri_ev_kind      (ri_ev_kind),
@@ -497,6 +499,7 @@ module bn_home (
       .tt_exp_cack (tt_exp_cack),
       .tt_exp_wbd  (tt_exp_wbd),
       .tt_wbd_keep (tt_wbd_keep),
+      .tt_binv     (tt_binv),
       .ri_ev_valid (ri_ev_valid),
       .ri_ev_idx   (ri_ev_idx),
       .ri_ev_kind  (ri_ev_kind),
