@@ -498,8 +498,12 @@ in tests of errors.
 * A cache accepts SNP and RSP messages, and queues its answers, without waiting for any of its own
   sends to be accepted.
 
-Because no line is dropped silently, the holders recorded in the filter are a superset of the true
-holders. The extra ones are caches whose EVICT or WRITE_BACK is still on its way. A cache that
+Because no line is dropped silently, the holders recorded in the filter cover the true holders
+whenever no transaction is in progress on the line. The extra ones are caches whose EVICT or
+WRITE_BACK is still on its way. While a transaction is in progress the filter already shows the new
+state, so caches whose invalidation is still on its way, or whose WRITE_BACK waits for WB_GO, may be
+missing from it. No snoop of the line is sent in that time, so every snoop mask covers the caches
+that hold the line when it is sent, except the requester of its transaction. A cache that
 sends requests faster than ``MAX_OUT`` allows can fill the intake queue, and REQ receive then
 stalls. This is not logged as an error.
 
