@@ -3,6 +3,8 @@ rtl/common/bn_ram_1p.v
 rtl/common/bn_ram_1r1w.v
 rtl/home/bn_home_intake.v
 rtl/home/bn_home_tt.v
+rtl/home/bn_home_dir_victim.v
+rtl/home/bn_home_dir_action.v
 rtl/home/bn_home_dir.v
 rtl/home/bn_home_sf.v
 rtl/home/bn_home_snoop.v
