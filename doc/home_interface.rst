@@ -674,9 +674,8 @@ is complete at the memory before the line is free, so a later read of the line s
 
 A request that fails the REQ_OPCODE or REQ_SLICE check is not looked up. It takes no part in the
 order of its line, and its ERR is sent in any order against other responses, possibly during the
-init walk after reset. A request refused with REQ_OWNER is looked up in its line's order, but it is
-not a transaction on the line: the line is free again from that lookup, the refusal holds no way,
-and its ERR is sent in any order against other responses.
+init walk after reset. A request refused with REQ_OWNER is looked up in its line's order and keeps
+the line busy until its ERR is sent, but it holds no way.
 
 Allocation and back-invalidation
 --------------------------------

@@ -318,6 +318,7 @@ module bn_home (
       .iq_op           (iq_op),
       .iq_addr         (iq_addr),
       .iq_bad          (iq_bad),
+      .dr_init_done    (dr_init_done),
       .tt_alloc_ready  (tt_alloc_ready),
       .tt_cand_valid   (tt_cand_valid),
       .tt_cand_idx     (tt_cand_idx),

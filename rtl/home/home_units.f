@@ -2,6 +2,9 @@
 rtl/common/bn_ram_1p.v
 rtl/common/bn_ram_1r1w.v
 rtl/home/bn_home_intake.v
+rtl/home/bn_home_tt_entry.v
+rtl/home/bn_home_tt_age.v
+rtl/home/bn_home_tt_line.v
 rtl/home/bn_home_tt.v
 rtl/home/bn_home_dir_victim.v
 rtl/home/bn_home_dir_action.v
