@@ -10,6 +10,10 @@ SLANG_MESH_2x2x2 := -G MESH_X=2 -G MESH_Y=2 -G MESH_Z=2
 VERILATOR_LINT := verilator --lint-only -Wall rtl/lint/verilator.vlt
 SLANG := slang -q
 
+HOME_SMALL := -GSETS=2 -GWAYS=2 -GMAX_OUT=1
+SLANG_HOME_SMALL := -G SETS=2 -G WAYS=2 -G MAX_OUT=1
+RAM_MODELS := $(filter-out +%,$(shell cat dv/ram/ram_models.f))
+
 # slow-corner standard cells of the ASAP7 PDK
 FLOW_HOME ?= /opt/orfs/flow
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -45,6 +49,10 @@ lint:
 	$(SLANG) --top bn_noc $(SLANG_MESH_4x4x4) -f rtl/bn_noc.f -f rtl/checkers.f
 	$(SLANG) --top bn_noc $(SLANG_MESH_2x2x2) -f rtl/bn_noc.f -f rtl/checkers.f
 	$(SLANG) --top bn_router -G NODE_ID=$(ROUTER_NODE) -f rtl/router/router.f
+	$(VERILATOR_LINT) --top-module bn_home -f rtl/home/home.f -f dv/ram/ram_models.f
+	$(VERILATOR_LINT) --top-module bn_home $(HOME_SMALL) -f rtl/home/home.f -f dv/ram/ram_models.f
+	$(SLANG) --top bn_home -f rtl/home/home.f -f rtl/home/home_checkers.f -f dv/ram/ram_models.f
+	$(SLANG) --top bn_home $(SLANG_HOME_SMALL) -f rtl/home/home.f -f rtl/home/home_checkers.f -f dv/ram/ram_models.f
 
 lint-mesh:
 	$(VERILATOR_LINT) --top-module bn_noc $(MESH_4x4x4) -f rtl/bn_noc.f
@@ -52,7 +60,7 @@ lint-mesh:
 test:
 	SIM=$(SIM) SIM_CACHE=$(BUILD)/sim_cache JOBS=$(JOBS) bash dv/run_tests.sh $(BUILD)/test
 
-elab: elab-4x4x4 elab-2x2x2
+elab: elab-4x4x4 elab-2x2x2 elab-home
 
 synth-router: synth-router-run
 
