@@ -8,6 +8,11 @@ SYNTH_THREADS ?= 2
 
 ELAB_OPTIONS := --rules chip --no-latches
 
+# the macro models are read as trusted files, since synthesis takes the macros as black boxes
+elab-home:
+	$(SYNTH) lint $(ELAB_OPTIONS) --top bn_home $(RAM_MODELS:%=--ours %) -f rtl/home/home.f
+	$(SYNTH) lint $(ELAB_OPTIONS) --top bn_home $(HOME_SMALL) $(RAM_MODELS:%=--ours %) -f rtl/home/home.f
+
 elab-%:
 	$(SYNTH) lint $(ELAB_OPTIONS) --top bn_noc $(MESH_$*) -f rtl/bn_noc.f
 
