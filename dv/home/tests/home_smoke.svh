@@ -21,6 +21,7 @@ endtask
 task automatic test_smoke();
   bit [39:0] lines [$];
   bit [31:0] value;
+  bit [31:0] retries;
 
   for (int i = 0; i < 6; i++)
     lines.push_back(system.line_addr(40'(1000 + 17 * i) << 3, 3 + 40 * i));
@@ -83,15 +84,18 @@ task automatic test_smoke();
   smoke_step(14, RD_UNIQUE, lines[5], DATA_E, "RD_UNIQUE of a line in I");
   smoke_step(14, WRITE_BACK, lines[5], WB_GO, "WRITE_BACK of a line in E");
 
+  // the flush below sends the sharers' EVICTs of one line together, so they may wait on each other
+  wait_cycles(LOG_DELAY + 4);
+  reg_read(REG_CNT + 4 * CNT_RETRIES, value);
+  check_value("RETRIES with requests one at a time", value, 0);
   flush_caches(8000, "smoke flush");
   check_memory("smoke");
   model.check_idle("smoke");
   model.check_empty("smoke");
   check_registers_idle();
-  reg_read(REG_CNT + 4 * CNT_RETRIES, value);
-  check_value("RETRIES with requests one at a time", value, 0);
   reg_read(REG_CNT + 4 * CNT_BACK_INVALS, value);
   check_value("BACK_INVALS with free ways", value, 0);
+  reg_read(REG_CNT + 4 * CNT_RETRIES, retries);
 
   // a request that meets its line busy waits once
   caches[15].hold_comp = 1'b1;
@@ -106,7 +110,7 @@ task automatic test_smoke();
   expect_response(16, DATA_S, "RD_SHARED behind a RD_UNIQUE");
   wait_cycles(LOG_DELAY + 4);
   reg_read(REG_CNT + 4 * CNT_RETRIES, value);
-  check_value("RETRIES after one wait for a busy line", value, 1);
+  check_value("RETRIES after one wait for a busy line", value, retries + 1);
 
   flush_caches(8000, "smoke second flush");
   check_memory("smoke end");
