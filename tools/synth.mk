@@ -5,9 +5,9 @@ SYNTH_TILE_KEEP := bn_router bn_ni bn_route_cfg
 SYNTH_TOP_KEEP := bn_reconf bn_cfg_bcast bn_drain_tree bn_reset_sync
 SYNTH_ROUTER_KEEP := bn_input_unit bn_fifo bn_alloc bn_rr_arb bn_output_unit bn_route_set
 
-# synthesize_groups DIR TOP PARAMETERS SDC FILE_LIST KEEP BOXES
+# synthesize_groups DIR TOP PARAMETERS SDC FILE_LIST KEEP BOXES [MACRO_LIBS]
 synthesize_groups = mkdir -p $(1) && $(SYNTH) tools/synth_groups.tcl $(1) $(2) "$(3)" $(4) $(5) \
-  "$(SLOW_LIB_FILES)" "$(DONT_USE_CELLS)" $(SYNTH_THREADS) "$(6)" "$(7)" > $(1)/synth.log 2>&1 \
+  "$(SLOW_LIB_FILES) $(8)" "$(DONT_USE_CELLS)" $(SYNTH_THREADS) "$(6)" "$(7)" > $(1)/synth.log 2>&1 \
   && grep '^worst slack:' $(1)/synth.log || { tail -n 20 $(1)/synth.log; exit 1; }
 
 .PHONY: synth
@@ -31,3 +31,22 @@ synth: $(SLOW_LIB_FILES)
 	grep 'missing slack' $(SYNTH_DIR)/summary.log; \
 	echo "run time: $$(( $$(date +%s) - start )) s"; \
 	exit $$status
+
+# home node, with the RAMs as macros and its units kept
+SYNTH_HOME_DIR = $(BUILD)/synth_home
+HOME_MACRO_NAMES := fakeram_256x128 fakeregfile_128x64 fakeregfile_32x46
+HOME_MACRO_LIB_FILES := $(HOME_MACRO_NAMES:%=$(BUILD)/lib/%.lib)
+SYNTH_HOME_KEEP := bn_reset_sync bn_home_intake bn_home_tt bn_home_dir bn_home_sf bn_home_snoop \
+  bn_home_rsp_in bn_home_rsp_out bn_home_lbuf bn_home_mem bn_home_regs
+
+.PHONY: synth-home
+
+# The macro libraries count time in ns and the cells in ps. They are read last, because the first
+# library read sets the units of the whole run.
+synth-home: $(SLOW_LIB_FILES) $(HOME_MACRO_LIB_FILES)
+	@printf 'home: '; \
+	$(call synthesize_groups,$(SYNTH_HOME_DIR),bn_home,,syn/bn_home.sdc,rtl/home/home.f, \
+	  $(SYNTH_HOME_KEEP),,$(HOME_MACRO_LIB_FILES)); \
+	cat $(SYNTH_HOME_DIR)/groups.rpt; \
+	awk '/^worst slack:/ { found = 1; if ($$3 < 0) { print "negative slack"; exit 1 } } \
+	  END { if (!found) { print "missing slack"; exit 1 } }' $(SYNTH_HOME_DIR)/synth.log
