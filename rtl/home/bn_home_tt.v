@@ -193,6 +193,8 @@ module bn_home_tt (
   wire [TT_ENTRIES-1:0] tt_binv_vec;
   wire [TT_ENTRIES-1:0] tt_done_vec;
   wire [TT_ENTRIES-1:0] tt_hold_vec;
+  wire [TT_ENTRIES-1:0] tt_hold_release_vec;
+  wire [TT_ENTRIES-1:0] tt_set_release_vec;
   wire [TT_ENTRIES-1:0] tt_rsp_ready_vec;
   wire [TT_ENTRIES*OP_W-1:0] tt_op_all;
   wire [TT_ENTRIES*OP_W-1:0] tt_rsp_op_all;
@@ -306,19 +308,23 @@ module bn_home_tt (
   );
 
   // line check
-  bn_home_tt_line u_line (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .tt_alloc_vec      (tt_alloc_vec),
-      .tt_alloc_addr     (tt_alloc_addr),
-      .tt_addr_all       (tt_addr_all),
-      .tt_older          (tt_older),
-      .tt_active_vec     (tt_active_vec),
-      .tt_waiting_vec    (tt_wait_vec | tt_ready_vec),
-      .tt_release_vec    (tt_done_vec),
-      .tt_blocked        (tt_blocked_vec),
-      .tt_blocker_all    (tt_blocker_all),
-      .tt_blocker_release(tt_blocker_release)
+  bn_home_tt_line #(
+      .SET_W(SET_W)
+  ) u_line (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tt_alloc_vec       (tt_alloc_vec),
+      .tt_alloc_addr      (tt_alloc_addr),
+      .tt_addr_all        (tt_addr_all),
+      .tt_older           (tt_older),
+      .tt_active_vec      (tt_active_vec),
+      .tt_waiting_vec     (tt_wait_vec | tt_ready_vec),
+      .tt_release_vec     (tt_done_vec),
+      .tt_hold_release_vec(tt_hold_release_vec),
+      .tt_blocked         (tt_blocked_vec),
+      .tt_blocker_all     (tt_blocker_all),
+      .tt_blocker_release (tt_blocker_release),
+      .tt_set_release     (tt_set_release_vec)
   );
 
   // D0 candidate: the oldest READY entry, else the oldest NEW one
@@ -416,6 +422,7 @@ module bn_home_tt (
           .dr_d4_wait_kind(dr_d4_wait_kind),
           .dr_d4_wait_rec (dr_d4_wait_rec),
           .tt_way_release (tt_way_release),
+          .tt_set_release (tt_set_release_vec[index]),
           .dr_d4_err      (dr_d4_err),
           .dr_d4_way      (dr_d4_way),
           .dr_d4_hold_way (dr_d4_hold_way),
@@ -458,6 +465,7 @@ module bn_home_tt (
           .tt_acks        (tt_acks_all[index*ACK_W+:ACK_W]),
           .tt_done        (tt_done_vec[index]),
           .tt_hold        (tt_hold_vec[index]),
+          .tt_hold_release(tt_hold_release_vec[index]),
           .tt_way         (tt_way_all[index*WAY_W+:WAY_W]),
           .tt_need_rd     (tt_need_rd[index]),
           .tt_need_wr     (tt_need_wr[index]),

@@ -17,6 +17,7 @@ module bn_home_tt_entry (
     dr_d4_wait_kind,
     dr_d4_wait_rec,
     tt_way_release,
+    tt_set_release,
     dr_d4_err,
     dr_d4_way,
     dr_d4_hold_way,
@@ -59,6 +60,7 @@ module bn_home_tt_entry (
     tt_acks,
     tt_done,
     tt_hold,
+    tt_hold_release,
     tt_way,
     tt_need_rd,
     tt_need_wr,
@@ -109,6 +111,7 @@ module bn_home_tt_entry (
   input [WAIT_W-1:0] dr_d4_wait_kind;
   input [TT_IDX_W-1:0] dr_d4_wait_rec;
   input tt_way_release;
+  input tt_set_release;
   input dr_d4_err;
   input [WAY_W-1:0] dr_d4_way;
   input dr_d4_hold_way;
@@ -156,6 +159,7 @@ module bn_home_tt_entry (
   output [ACK_W-1:0] tt_acks;
   output tt_done;
   output tt_hold;
+  output tt_hold_release;
   output [WAY_W-1:0] tt_way;
   output tt_need_rd;
   output tt_need_wr;
@@ -204,11 +208,14 @@ module bn_home_tt_entry (
   wire tt_d4_wait = tt_d4 & dr_d4_wait;
   wire tt_d4_act = tt_d4 & ~dr_d4_wait;
   wire tt_d4_entry = dr_d4_wait_kind == WAIT_ENTRY;
-  wire tt_d4_woken = tt_d4_entry ? (tt_any_release | tt_any_free) : tt_way_release;
+  wire tt_d4_woken = tt_d4_entry ? (tt_any_release | tt_any_free) :
+      (tt_way_release | tt_set_release);
 
   // wake-up of a waiting entry
   wire tt_rec_released = |(tt_release_all & ({{(TT_ENTRIES - 1) {1'b0}}, 1'b1} << tt_wait_rec_q));
-  wire tt_woken = (tt_wait_kind_q == WAIT_ENTRY) ? tt_any_release : tt_rec_released;
+  // a way wait ends when any entry holding a way of the set is released, not only its record
+  wire tt_woken = (tt_wait_kind_q == WAIT_ENTRY) ? tt_any_release :
+      (tt_wait_kind_q == WAIT_WAY) ? (tt_rec_released | tt_set_release) : tt_rec_released;
 
   // jobs
   wire tt_data_op = (tt_rsp_op_q == RSP_DATA_S) | (tt_rsp_op_q == RSP_DATA_E);
@@ -386,6 +393,7 @@ module bn_home_tt_entry (
   assign tt_wait_rec = tt_wait_rec_q;
   assign tt_acks = tt_acks_q;
   assign tt_hold = tt_st_active & tt_hold_q & ~tt_done;
+  assign tt_hold_release = tt_st_active & tt_hold_q & tt_done;
   assign tt_way = tt_way_q;
   assign tt_need_rd = tt_rd_need_q;
   assign tt_need_wr = tt_wr_need_q;

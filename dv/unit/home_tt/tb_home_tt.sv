@@ -312,6 +312,16 @@ module tb_home_tt;
     return model[i].st == S_ACTIVE && model[i].hold && !done_of(i);
   endfunction
 
+  // an entry that holds a way of entry i's set and completes now
+  function automatic bit set_holder_done(int i);
+    for (int j = 0; j < N; j++) begin
+      if (j != i && model[j].st == S_ACTIVE && model[j].hold && done_of(j) &&
+          model[j].addr[SET_W-1:0] == model[i].addr[SET_W-1:0])
+        return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic int free_idx();
     for (int i = 0; i < N; i++) if (model[i].st == S_FREE) return i;
     return -1;
@@ -811,7 +821,9 @@ module tb_home_tt;
     // wake-ups
     for (int i = 0; i < N; i++) begin
       if (model[i].st != S_WAIT) continue;
-      if (model[i].kind == WAIT_ENTRY ? any_release : done[model[i].rec]) begin
+      if (model[i].kind == WAIT_ENTRY ? any_release :
+          model[i].kind == WAIT_WAY ? (done[model[i].rec] || set_holder_done(i)) :
+          done[model[i].rec]) begin
         next[i].st = S_READY;
         case (model[i].kind)
           WAIT_LINE: cov_wake_line++;
@@ -833,7 +845,7 @@ module tb_home_tt;
           if (any_free) cov_entry_free++;
         end else begin
           // The holder named at D3 may have completed since, or been freed and taken again.
-          woken = !hold_of(dr_d4_wait_rec);
+          woken = !hold_of(dr_d4_wait_rec) || set_holder_done(i);
           if (done[dr_d4_wait_rec] && model[dr_d4_wait_rec].hold) cov_way_now++;
           else if (woken) cov_way_gone++;
         end
