@@ -411,6 +411,7 @@ package bn_home_ref_pkg;
     longint count_edge[NUM_COUNTERS];
     int ambiguous;
     longint lookups;
+    longint snooping_retired;
 
     // error log as the home should hold it
     bit [7:0] err_status;
@@ -445,6 +446,7 @@ package bn_home_ref_pkg;
       end
       ambiguous = 0;
       lookups = 0;
+      snooping_retired = 0;
       err_status = '0;
       first_valid = 1'b0;
       err_edge = -1;
@@ -588,6 +590,7 @@ package bn_home_ref_pkg;
 
     function void retire(bn_home_txn t, longint stamp);
       bn_home_line line = line_of(t.addr);
+      if (t.plan_snoop) snooping_retired++;
       line.cur = -1;
       line.free_edge = stamp;
       txns[t.index] = null;

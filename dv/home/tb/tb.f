@@ -7,4 +7,5 @@ dv/home/tb/bn_home_tb_pkg.sv
 dv/home/tb/bn_home_cache_bfm.sv
 dv/home/tb/bn_home_net.sv
 dv/home/tb/bn_home_mem_bfm.sv
+dv/home/tb/bn_home_monitor.sv
 dv/home/tb/tb_home.sv

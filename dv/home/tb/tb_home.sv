@@ -108,7 +108,8 @@ module tb_home #(
 
   longint cycle_count = 0;
   longint cycle_budget = 200000;
-  longint release_edge = -1;
+  longint release_edge;
+  longint rules_broken;
   int release_edges = 0;
   logic running;
   event started;
@@ -252,6 +253,63 @@ module tb_home #(
       .pslverr(pslverr)
   );
 
+  bn_home_monitor monitor (
+      .home(HOME),
+      .model(model),
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .req_rx_valid(home_req_rx_valid),
+      .req_rx_ready(home_req_rx_ready),
+      .req_rx_src(home_req_rx_src),
+      .req_rx_tag(home_req_rx_tag),
+      .req_rx_addr(home_req_rx_addr),
+      .snp_tx_valid(home_snp_tx_valid),
+      .snp_tx_ready(home_snp_tx_ready),
+      .snp_tx_mask(home_snp_tx_mask),
+      .snp_tx_tag(home_snp_tx_tag),
+      .snp_tx_addr(home_snp_tx_addr),
+      .rsp_tx_valid(home_rsp_tx_valid),
+      .rsp_tx_ready(home_rsp_tx_ready),
+      .rsp_tx_dst(home_rsp_tx_dst),
+      .rsp_tx_tag(home_rsp_tx_tag),
+      .rsp_tx_addr(home_rsp_tx_addr),
+      .rsp_tx_line(home_rsp_tx_line),
+      .rsp_tx_data(home_rsp_tx_data),
+      .rsp_rx_valid(home_rsp_rx_valid),
+      .rsp_rx_ready(home_rsp_rx_ready),
+      .rsp_rx_src(home_rsp_rx_src),
+      .rsp_rx_tag(home_rsp_rx_tag),
+      .rsp_rx_addr(home_rsp_rx_addr),
+      .rsp_rx_line(home_rsp_rx_line),
+      .rsp_rx_data(home_rsp_rx_data),
+      .mem_rd_req_valid(mem_rd_req_valid),
+      .mem_rd_req_ready(mem_rd_req_ready),
+      .mem_rd_req_addr(mem_rd_req_addr),
+      .mem_rd_req_id(mem_rd_req_id),
+      .mem_rd_rsp_valid(mem_rd_rsp_valid),
+      .mem_rd_rsp_ready(mem_rd_rsp_ready),
+      .mem_rd_rsp_id(mem_rd_rsp_id),
+      .mem_rd_rsp_data(mem_rd_rsp_data),
+      .mem_wr_req_valid(mem_wr_req_valid),
+      .mem_wr_req_ready(mem_wr_req_ready),
+      .mem_wr_req_addr(mem_wr_req_addr),
+      .mem_wr_req_id(mem_wr_req_id),
+      .mem_wr_req_data(mem_wr_req_data),
+      .mem_wr_rsp_valid(mem_wr_rsp_valid),
+      .mem_wr_rsp_ready(mem_wr_rsp_ready),
+      .mem_wr_rsp_id(mem_wr_rsp_id),
+      .release_edge(release_edge),
+      .rules_broken(rules_broken)
+  );
+
   for (genvar n = 0; n < NODES; n++) begin : node
     if (n == HOME) begin : home
       assign home_req_rx_valid = req_rx_valid[n];
@@ -341,209 +399,17 @@ module tb_home #(
 
   assign running = rst_n && release_edges >= 2;
 
-  // port monitor: events go to the model in the order inputs, then outputs
-  longint rsp_offer_edge = -1;
-  bit rsp_line_taken = 1'b0;
-  longint rsp_rx_low = 0;
-  longint mem_rd_rsp_wrong = 0;
-  longint req_rx_low = 0;
-  longint other_ready_low = 0;
-  longint hold_broken = 0;
-  longint reset_outputs_bad = 0;
-  bit power_on_edge_seen = 1'b0;
-  longint apb_start = 0;
-  bit [575:0] last_snp;
-  bit [575:0] last_rsp;
-  bit [575:0] last_rd;
-  bit [575:0] last_wr;
-  bit snp_pending = 1'b0;
-  bit rsp_pending = 1'b0;
-  bit rd_pending = 1'b0;
-  bit wr_pending = 1'b0;
-
-  function automatic bit reset_outputs_low();
-    return home_req_rx_ready === 1'b0 && home_rsp_rx_ready === 1'b0 &&
-        mem_rd_rsp_ready === 1'b0 && mem_wr_rsp_ready === 1'b0 && home_snp_tx_valid === 1'b0 &&
-        home_rsp_tx_valid === 1'b0 && mem_rd_req_valid === 1'b0 && mem_wr_req_valid === 1'b0 &&
-        pready === 1'b0;
-  endfunction
-
-  function automatic void report_reset_outputs(string when);
-    reset_outputs_bad++;
-    fail($sformatf(
-         "%s: a ready, send valid or pready is not low (%b%b%b%b %b%b%b%b %b)",
-         when,
-         home_req_rx_ready,
-         home_rsp_rx_ready,
-         mem_rd_rsp_ready,
-         mem_wr_rsp_ready,
-         home_snp_tx_valid,
-         home_rsp_tx_valid,
-         mem_rd_req_valid,
-         mem_wr_req_valid,
-         pready
-         ));
-  endfunction
-
   always @(posedge clk) begin
     cycle_count++;
     now = cycle_count;
     bn_home_tb_pkg::cycle = cycle_count;
     bn_tb_pkg::reset_checks <= 1'b1;
     if (cycle_count == cycle_budget) watchdog();
-
-    // At power-on the outputs are low only after the first edge with rst_n low, because an
-    // internal reset that starts low from a random state sees no falling edge.
-    if (!running) begin
-      if (power_on_edge_seen && !reset_outputs_low()) report_reset_outputs("reset");
-      if (!rst_n) power_on_edge_seen = 1'b1;
-    end else begin
-      if (release_edges == 2 && release_edge < 0) begin
-        release_edge = cycle_count - 1;
-        model.released(release_edge);
-      end
-      monitor_inputs();
-      monitor_outputs();
-      monitor_readies();
-    end
   end
 
   always @(posedge clk) begin
     if (rst_n && release_edges == 1)->started;
   end
-
-  bit trace = 1'b0;
-
-  function automatic void monitor_inputs();
-    if (trace) trace_edge();
-    if (home_req_rx_valid && home_req_rx_ready) begin
-      model.on_req(home_req_rx_src, home_req_rx_tag, home_req_rx_addr);
-    end
-    if (home_rsp_rx_valid && home_rsp_rx_ready) begin
-      model.on_rsp_in(home_rsp_rx_src, home_rsp_rx_tag, home_rsp_rx_addr, home_rsp_rx_line,
-                      home_rsp_rx_data);
-    end
-    if (mem_rd_rsp_valid && mem_rd_rsp_ready)
-      model.on_mem_read_data(mem_rd_rsp_id, mem_rd_rsp_data);
-    if (mem_wr_rsp_valid && mem_wr_rsp_ready) model.on_mem_write_done(mem_wr_rsp_id);
-    if (psel && !penable) apb_start = cycle_count - 1;
-    if (psel && penable && pready) begin
-      model.on_apb(pwrite, paddr, pwdata, prdata, pslverr, apb_start);
-    end
-  endfunction
-
-  // +TRACE prints every transfer at the home's ports
-  function automatic void trace_edge();
-    if (home_req_rx_valid && home_req_rx_ready) begin
-      $display("%0d: REQ  %s from %0d 0x%010h", cycle_count, req_name(home_req_rx_tag[7:5]),
-               home_req_rx_src, home_req_rx_addr);
-    end
-    if (home_rsp_rx_valid && home_rsp_rx_ready) begin
-      $display("%0d: RSP< %s.%0d from %0d 0x%010h line %0b", cycle_count, ack_name(
-               home_rsp_rx_tag[7:5]), home_rsp_rx_tag[4:0], home_rsp_rx_src, home_rsp_rx_addr,
-               home_rsp_rx_line);
-    end
-    if (home_snp_tx_valid && home_snp_tx_ready) begin
-      $display("%0d: SNP  op %0d.%0d mask %016h 0x%010h", cycle_count, home_snp_tx_tag[7:5],
-               home_snp_tx_tag[4:0], home_snp_tx_mask, home_snp_tx_addr);
-    end
-    if (home_rsp_tx_valid && home_rsp_tx_ready) begin
-      $display("%0d: RSP> %s.%0d to %0d 0x%010h line %0b", cycle_count, rsp_name(
-               home_rsp_tx_tag[7:5]), home_rsp_tx_tag[4:0], home_rsp_tx_dst, home_rsp_tx_addr,
-               home_rsp_tx_line);
-    end
-    if (mem_rd_req_valid && mem_rd_req_ready) begin
-      $display("%0d: MRD  id %0d 0x%010h", cycle_count, mem_rd_req_id, mem_rd_req_addr);
-    end
-    if (mem_rd_rsp_valid && mem_rd_rsp_ready)
-      $display("%0d: MRD< id %0d", cycle_count, mem_rd_rsp_id);
-    if (mem_wr_req_valid && mem_wr_req_ready) begin
-      $display("%0d: MWR  id %0d 0x%010h", cycle_count, mem_wr_req_id, mem_wr_req_addr);
-    end
-    if (mem_wr_rsp_valid && mem_wr_rsp_ready)
-      $display("%0d: MWR< id %0d", cycle_count, mem_wr_rsp_id);
-  endfunction
-
-  function automatic void check_hold(string port, bit pending, bit valid, bit [575:0] fields,
-                                     bit [575:0] last);
-    if (pending && !valid) begin
-      hold_broken++;
-      fail($sformatf("%s valid dropped before its transfer", port));
-    end else if (pending && fields != last) begin
-      hold_broken++;
-      fail($sformatf("%s fields changed before the transfer", port));
-    end
-  endfunction
-
-  function automatic void monitor_outputs();
-    bit [575:0] fields;
-
-    if ($isunknown(
-            {home_snp_tx_valid, home_rsp_tx_valid, mem_rd_req_valid, mem_wr_req_valid}
-        )) begin
-      fail("a send valid of the home is unknown");
-    end
-
-    fields = 576'({home_snp_tx_mask, home_snp_tx_tag, home_snp_tx_addr});
-    check_hold("SNP send", snp_pending, home_snp_tx_valid, fields, last_snp);
-    last_snp = fields;
-    snp_pending = home_snp_tx_valid && !home_snp_tx_ready;
-    if (home_snp_tx_valid && home_snp_tx_ready) begin
-      model.on_snp(home_snp_tx_mask, home_snp_tx_tag, home_snp_tx_addr);
-    end
-
-    // the data of an RSP without the line flag is unspecified
-    fields = {
-      home_rsp_tx_line ? home_rsp_tx_data : 512'd0,
-      64'({home_rsp_tx_dst, home_rsp_tx_tag, home_rsp_tx_addr, home_rsp_tx_line})
-    };
-    check_hold("RSP send", rsp_pending, home_rsp_tx_valid, fields, last_rsp);
-    last_rsp = fields;
-    if (home_rsp_tx_valid && rsp_offer_edge < 0) rsp_offer_edge = cycle_count;
-    if (home_rsp_tx_valid && home_rsp_tx_ready) begin
-      model.on_rsp_out(home_rsp_tx_dst, home_rsp_tx_tag, home_rsp_tx_addr, home_rsp_tx_line,
-                       home_rsp_tx_data, rsp_offer_edge);
-      rsp_offer_edge = -1;
-    end
-    rsp_pending = home_rsp_tx_valid && !home_rsp_tx_ready;
-
-    fields = 576'({mem_rd_req_addr, mem_rd_req_id});
-    check_hold("memory read request", rd_pending, mem_rd_req_valid, fields, last_rd);
-    last_rd = fields;
-    rd_pending = mem_rd_req_valid && !mem_rd_req_ready;
-    if (mem_rd_req_valid && mem_rd_req_ready) model.on_mem_read(mem_rd_req_addr, mem_rd_req_id);
-
-    fields = {mem_wr_req_data, 64'({mem_wr_req_addr, mem_wr_req_id})};
-    check_hold("memory write request", wr_pending, mem_wr_req_valid, fields, last_wr);
-    last_wr = fields;
-    wr_pending = mem_wr_req_valid && !mem_wr_req_ready;
-    if (mem_wr_req_valid && mem_wr_req_ready) begin
-      model.on_mem_write(mem_wr_req_addr, mem_wr_req_id, mem_wr_req_data);
-    end
-  endfunction
-
-  // readies after reset: REQ receive is never full with caches that keep the rules
-  function automatic void monitor_readies();
-    if (home_req_rx_ready !== 1'b1) begin
-      req_rx_low++;
-      if (req_rx_low <= 3) fail("req_rx_ready low although no cache exceeds MAX_OUT");
-    end
-    if (home_rsp_rx_ready !== 1'b1 || mem_wr_rsp_ready !== 1'b1) begin
-      other_ready_low++;
-      if (other_ready_low <= 3) fail("rsp_rx_ready or mem_wr_rsp_ready low after reset");
-    end
-    if (mem_rd_rsp_ready !== !rsp_line_taken) begin
-      mem_rd_rsp_wrong++;
-      if (mem_rd_rsp_wrong <= 3) begin
-        fail($sformatf(
-             "mem_rd_rsp_ready %b, a line RSP was %0staken at the previous edge",
-             mem_rd_rsp_ready,
-             rsp_line_taken ? "" : "not "
-             ));
-      end
-    end
-    rsp_line_taken = home_rsp_rx_valid && home_rsp_rx_ready && home_rsp_rx_line;
-  endfunction
 
   // timing helpers
   task automatic wait_cycles(int count);
@@ -756,17 +622,9 @@ module tb_home #(
     #(CLOCK_HIGH / 3);
     rst_n = 1'b0;
     #(0.1ns);
-    if (!reset_outputs_low()) report_reset_outputs("just after reset was asserted");
-    snp_pending = 1'b0;
-    rsp_pending = 1'b0;
-    rd_pending = 1'b0;
-    wr_pending = 1'b0;
-    rsp_offer_edge = -1;
-    rsp_line_taken = 1'b0;
     foreach (caches[n]) if (caches[n] != null) caches[n].reset();
     foreach (truth.value[addr]) truth.reload(addr, memories[HOME].read(addr));
     model.reset();
-    release_edge = -1;
     repeat (cycles) @(posedge clk);
     #(CLOCK_HIGH / 2);
     rst_n = 1'b1;
@@ -778,6 +636,14 @@ module tb_home #(
   `include "home_errors.svh"
   `include "home_reset_mid.svh"
   `include "home_registers.svh"
+  `include "home_directed.svh"
+  `include "home_actions.svh"
+  `include "home_races.svh"
+  `include "home_back_inval.svh"
+  `include "home_capacity.svh"
+  `include "home_review.svh"
+  `include "home_model_cases.svh"
+  `include "home_measure.svh"
 
   task automatic summary();
     longint failed = checks_failed + bn_tb_pkg::errors;
@@ -795,7 +661,7 @@ module tb_home #(
 
   task automatic finish_test();
     wait_cycles(SETTLE_CYCLES);
-    check_value("cycles with a home port rule broken", hold_broken + reset_outputs_bad, 0);
+    check_value("cycles with a home port rule broken", rules_broken, 0);
     summary();
     if (checks_failed + bn_tb_pkg::errors == 0) begin
       $display("TEST %s PASSED", test_name);
@@ -811,7 +677,6 @@ module tb_home #(
 
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("SEED=%d", seed));
-    trace = $test$plusargs("TRACE");
     void'($urandom(seed));
     system = new(SETS, MAX_OUT, HOME);
     net_ctl = new();
@@ -843,6 +708,22 @@ module tb_home #(
       "errors": test_errors();
       "reset_mid": test_reset_mid();
       "registers": test_registers();
+      "actions": test_actions();
+      "races": test_races();
+      "back_inval": test_back_inval();
+      "ways_held": test_ways_held();
+      "binv_entries": test_binv_entries();
+      "table_full": test_table_full();
+      "intake_full": test_intake_full();
+      "victim_line": test_victim_line();
+      "wake": test_wake();
+      "reset_stale": test_reset_stale();
+      "cex_comp_ack": test_cex_comp_ack();
+      "cex_wb_data": test_cex_wb_data();
+      "latency": test_latency();
+      "lookup_rate": test_lookup_rate();
+      "stream": test_stream();
+      "snoops": test_snoops();
       default: fail($sformatf("no test named %s", test_name));
     endcase
 

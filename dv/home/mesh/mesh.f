@@ -1,0 +1,10 @@
++incdir+dv/home/tests
+dv/model/bn_ref_pkg.sv
+dv/tb/bn_tb_pkg.sv
+dv/tb/bn_apb_bfm.sv
+dv/home/model/bn_home_ref_pkg.sv
+dv/home/tb/bn_home_tb_pkg.sv
+dv/home/tb/bn_home_cache_bfm.sv
+dv/home/tb/bn_home_mem_bfm.sv
+dv/home/tb/bn_home_monitor.sv
+dv/home/mesh/tb_home_mesh.sv
