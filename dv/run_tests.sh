@@ -13,6 +13,7 @@ mkdir -p "$out_dir"
 
 names=()
 commands=()
+weights=()
 
 # unit testbenches: one file list per top module
 for file_list in dv/unit/*/tb_*.f; do
@@ -25,12 +26,14 @@ for file_list in dv/unit/*/tb_*.f; do
   fi
   names+=("unit/${top#tb_}")
   commands+=("SIM_DUT=$dut $SIM $file_list $top $unit_seed")
+  weights+=(1)
 done
 
-# test lists: name seed [plusargs], one file list and top module per list
+# test lists: name seed [plusargs], one file list and top module per list. A run of WEIGHT takes
+# that many job slots, for simulations that need more memory than one slot allows.
 add_list() {
-  local list=$1 prefix=$2 top=$3 dut=$4
-  shift 4
+  local list=$1 prefix=$2 top=$3 dut=$4 weight=$5
+  shift 5
   if [[ ! -f "$list" ]]; then
     echo "note: $list is missing, no $top tests"
     return
@@ -40,13 +43,14 @@ add_list() {
     [[ -z "$name" || "$name" == \#* ]] && continue
     names+=("$prefix$name.$seed")
     commands+=("SIM_DUT=$dut $SIM $out_dir/$top.f $top $seed +TEST=$name +SEED=$seed $extra")
+    weights+=("$weight")
   done < "$list"
 }
 
-add_list "$top_list" "" tb_top bn_noc "-f rtl/bn_noc.f" "-f rtl/checkers.f" "-f dv/tb/tb.f"
-add_list dv/home/tests/home_tests.txt home/ tb_home bn_home \
+add_list "$top_list" "" tb_top bn_noc 1 "-f rtl/bn_noc.f" "-f rtl/checkers.f" "-f dv/tb/tb.f"
+add_list dv/home/tests/home_tests.txt home/ tb_home bn_home 1 \
   "-f rtl/home/home.f" "-f rtl/home/home_checkers.f" "-f dv/ram/ram_models.f" "-f dv/home/tb/tb.f"
-add_list dv/home/tests/mesh_tests.txt home_mesh/ tb_home_mesh bn_noc \
+add_list dv/home/tests/mesh_tests.txt home_mesh/ tb_home_mesh bn_noc 3 \
   "-f rtl/bn_noc.f" "-f rtl/checkers.f" "-f rtl/home/home_units.f" "-f rtl/home/checkers/checkers.f" \
   "-f dv/ram/ram_models.f" "-f dv/home/mesh/mesh.f"
 
@@ -77,11 +81,28 @@ run_one() {
   echo "$status $((SECONDS - start))" > "$out_dir/${name//\//_}.result"
 }
 
+# slots held by the running jobs
+declare -A job_slots
+slots_used() {
+  local pid total=0
+  for pid in "${!job_slots[@]}"; do
+    if kill -0 "$pid" 2> /dev/null; then
+      total=$((total + job_slots[$pid]))
+    else
+      unset "job_slots[$pid]"
+    fi
+  done
+  echo "$total"
+}
+
 for index in "${!names[@]}"; do
-  while (($(jobs -rp | wc -l) >= jobs_max)); do
+  slots=${weights[$index]}
+  ((slots > jobs_max)) && slots=$jobs_max
+  while (($(slots_used) + slots > jobs_max)); do
     wait -n
   done
   run_one "$index" &
+  job_slots[$!]=$slots
 done
 wait
 
