@@ -117,3 +117,58 @@ for the plan, its fix and the test or check that covers it. Test names are those
        and hold those credit counters full.
      - router unit test (a flit and credits on retired links), ``retire_column``, top-level
        checker
+
+Directory home node
+-------------------
+
+The home node's plan was reviewed once before design work, by a reviewer who saw only the
+requirements and the plan. Test names are those of ``dv/home/tests/home_tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - H1
+     - Line V, in M at cache 12, is the victim of request M's lookup in a full set. A request for V
+       that waited in D0 for the set then checks only older entries, misses the younger
+       back-invalidation entry, misses in the filter and gets DATA_E from stale memory while cache
+       12 holds M. A WRITE_BACK of V slipping past the same way has its data dropped.
+     - serious
+     - D0's line check matches every active entry on the line, whatever its age, and every older
+       waiting entry.
+     - ``victim_line`` (a request for the victim and its owner's WRITE_BACK around the evicting
+       lookup, data checked), pipeline model (an older-only line check gives a counterexample),
+       checker on one active entry per line
+   * - H2
+     - Entry E1 on line L completes in the cycle in which E2's line check still sees it. E2 starts
+       waiting after the wake-up and hangs, and every later request for L hangs behind it. A
+       resource wait has the same window.
+     - serious
+     - A waiting entry records what it waits for, and a release in the cycle of the decision
+       counts.
+     - ``wake`` (a completion swept over the decision cycle of a line, way and entry wait),
+       transaction table unit test, pipeline model (a lost release gives a counterexample)
+   * - H3
+     - Streaming misses fill the 2,048-entry filter after about 2,000 lines, and then every miss
+       back-invalidates through two reserved entries. With caches evicting, each grant also costs
+       an EVICT_ACK flit, so 0.18 grants per cycle is out of reach at one flit per cycle.
+     - serious
+     - 0.18 holds while the filter has free ways, 0.15 with caches evicting, and a full filter gives
+       a reported figure. Eight entries are kept for back-invalidations and may take any free
+       entry.
+     - ``stream`` in its three conditions (results in the README)
+   * - H4
+     - A home reset in mid-traffic loses queued requests and the directory. A later RD_UNIQUE gets
+       stale memory while a cache still holds M, and acks from before the reset land on reused
+       indices.
+     - serious
+     - A home is reset only with the caches of its slice and with no message to or from it in the
+       network. The receive ports are not ready in reset, and a message for an idle index after
+       release is dropped and logged.
+     - ``reset_mid`` (home, caches and network reset in mid-traffic, a request in the first cycle
+       after release), ``reset_stale``

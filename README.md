@@ -39,13 +39,47 @@ The specification is in `doc/`: `interface.rst` (ports, messages, timing, regist
 `microarchitecture.rst`, `verification.rst` and `design_review.rst`. The C register header is
 `sw/include/bn_noc_regs.h`.
 
+## Directory home node
+
+`bn_home` is the first companion block, usable alone. A home owns a slice of the line addresses,
+keeps a snoop filter of the lines that caches hold, and serves the caches' MESI requests with an
+invalidation protocol. It sits on one node's agent ports, issues each snoop as one SNP send with a
+destination mask, so the mesh's multicast reaches up to 63 sharers at once, and counts one
+acknowledgment per target. It has a memory read and write port and an APB slave.
+
+```
+  REQ rx ──> intake queue ──> transaction table (32) <──> directory pipeline D0..D4 <──> snoop filter
+  (1R1W RAM, 128)             age, waits, job flags        victim choice, actions         8 ways x 256 sets
+                                 │      │      │                  │
+                      RSP tx <── response   memory  <──> line buffer        snoop sender ──> SNP tx
+                                 sender     interface     (1R1W RAM)        (popcount = acks)
+  RSP rx ──> response intake ──> acks, COMP_ACK, WB_DATA, data           APB ──> registers, error log, counters
+```
+
+- Snoop filter of `SETS` x `WAYS` entries (256 x 8 by default), each with a valid, an exclusive and
+  a 64-bit holder vector, in one one-port RAM per way; lines interleaved over up to eight homes by
+  the SLICE register.
+- One SNP send per transaction whatever the number of holders, and the grant only after the last
+  acknowledgment; a line stays busy until its grant's COMP_ACK and its memory write are in, so no
+  SNP or RSP order is needed from the mesh, in every multicast mode and across epoch changes.
+- 32 transaction entries, eight of them kept for back-invalidations of victims in full sets; waits
+  on a busy line, a fully held set or a free entry end on the release that they wait for, with a
+  release in the decision cycle counted.
+- An intake queue of 64 x `MAX_OUT` requests, so REQ receive never waits on the home's own sends;
+  RSP receive never waits.
+- Errors answered with ERR or dropped and logged (eight kinds, first error's details), and eleven
+  saturating event counters.
+
+Its specification is `doc/home_interface.rst`, with `doc/home_microarchitecture.rst` and
+`doc/home_verification.rst`; the register header is `sw/include/bn_home_regs.h`.
+
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | Verilog-2005 RTL, file lists (`bn_noc.f`, `checkers.f`), includes, bound checkers, lint waivers |
-| `dv/` | reference model, top-level testbench and tests, unit testbenches, gate-level wrapper, mutants, coverage |
-| `model/` | Murphi model of the drain protocol (`make model`, outside CI) |
+| `rtl/` | Verilog-2005 RTL, file lists (`bn_noc.f`, `checkers.f`), includes, bound checkers, lint waivers; the home node in `rtl/home` with its own file lists (`home.f`, `home_checkers.f`) |
+| `dv/` | reference model, top-level testbench and tests, unit testbenches, gate-level wrapper, mutants, coverage; the home node's reference model, testbench and mesh system test in `dv/home`, and the RAM macro models in `dv/ram` |
+| `model/` | Murphi models of the drain protocol and of the home node's messages and directory pipeline (`make model`, outside CI) |
 | `formal/` | SymbiYosys jobs and their wrapper modules |
 | `syn/` | synthesis and layout constraints, the layout configuration for the stock OpenROAD flow and the check of its reports |
 | `tools/` | everything specific to the simulator, synthesis, layout and equivalence tools, see `tools/README.rst` |
@@ -61,19 +95,20 @@ target's log, exit status and run time.
 
 | target | what it does | in CI |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped file lists | yes |
-| `make test` | every unit testbench and every run of `dv/tests/top_tests.txt` on the simulator | yes |
-| `make elab` | synthesis lint of the whole design at both sizes (no latch, loop, undriven or multiply driven net) | yes |
+| `make lint` | Verilator `-Wall` and slang on the shipped file lists, the home node at its default and a small size | yes |
+| `make test` | every unit testbench and every run of `dv/tests/top_tests.txt`, `dv/home/tests/home_tests.txt` and `dv/home/tests/mesh_tests.txt` on the simulator | yes |
+| `make elab` | synthesis lint of the whole mesh at both sizes and of the home node (no latch, loop, undriven or multiply driven net) | yes |
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test | yes |
 | `make formal` | SymbiYosys proofs of the allocator and one router | yes |
 | `make coverage` | line and branch coverage of `rtl/` and the plan's cover points under Verilator, failing below 90% | yes |
 | `make synth-router` | synthesis of the interior router (node 21) at 2.777 ns against the ASAP7 slow corner | no |
+| `make synth-home` | synthesis of the home node at 2.777 ns against the slow corner, with its RAMs as macros | no |
 | `make synth` | synthesis of the 4x4x4 mesh, each of the 64 tiles alone and then the top with the tiles as black boxes | no |
 | `make pnr` | layout of the interior router and of the whole 2x2x2 mesh under the stock OpenROAD flow, checked by `syn/check_layout.py` | no |
 | `make eq`, `make eq-routed` | equivalence of the synthesized, or the routed, router and 2x2x2 mesh with their RTL | no |
 | `make gate` | `gate_mix` on the synthesized 2x2x2 netlist, four-state from X, with the check that control outputs are known after reset | no |
 | `make formal-mesh` | SymbiYosys proofs on the 2x2x2 mesh | no |
-| `make model` | the drain protocol model | no |
+| `make model` | the drain protocol model and the home node's message and pipeline models | no |
 
 `make synth` works tile by tile because a flat run would hold over 7M cells. Links and sideband
 paths are split at the tile boundary, 30% of the period for the sender's clock-to-output delay and
@@ -106,6 +141,24 @@ All figures below were measured on the release RTL unless the row says otherwise
 | equivalence of the 2x2x2 mesh with its RTL | proved | undecided: no answer within 3,600 s on the synthesized netlist, nor within 5,400 s in a trial on the routed netlist (see known issues) | `make eq-noc` on an earlier NI, and the trial run by hand |
 | synthesized 2x2x2 netlist from X | passes one top-level test, control outputs known after reset | passes `gate_mix` (443 sends, 793 of 793 copies delivered, a GO under traffic, link counters against the model) four-state from X, and every send ready, receive valid, `pready` and `pslverr` is known from the cycle after reset release; 174 s with synthesis | `make gate` |
 | drain protocol model | no error | no error and liveness holds in 132,314 states (52 s) | `make model` |
+
+### Home node
+
+Measured on the current RTL.
+
+| target | requirement | measured | make target |
+|---|---|---|---|
+| zero-load latency, RD_SHARED of a line in I | REQ to memory read in at most 8 cycles, read data to RSP in at most 4 | 8 and 3 | `make test` (`home/latency`) |
+| zero-load latency, RD_UNIQUE of a shared line | REQ to SNP in at most 8 cycles, last ack to RSP in at most 4 | 8 and 4 | `make test` (`home/latency`) |
+| lookup rate over different sets | one lookup every two cycles | 0.523 lookups per cycle | `make test` (`home/lookup_rate`) |
+| streaming RD_SHARED misses, filter with free ways | at least 0.18 line grants per cycle | 0.200 (the send side full) | `make test` (`home/stream.1`) |
+| streaming with caches evicting as they fill | at least 0.15 | 0.144, missed (see known issues) | `make test` (`home/stream.2`) |
+| streaming with a full filter | reported | 0.167, one back-invalidation per grant | `make test` (`home/stream.3`) |
+| SNP sends per transaction | one | 1.000 over 1,149 snooping transactions | `make test` (`home/snoops`) |
+| standalone and mesh system tests | all pass | 28 of 29 standalone runs and 4 of 4 mesh runs pass, 2 unit testbenches pass | `make test` |
+| deliberate one-line test bugs M32 to M61 | every one caught, proved equivalent or waived (at most two) | 26 caught, 4 survive (M40, M41, M46, M47); the 18 rows of the seven units without a survivor run in CI | `make mutants` |
+| home node at 2.777 ns, ASAP7 slow corner | no negative slack | +304.5 ps, 63,540 cells with 21 macros, 21,284 µm² | `make synth-home` |
+| protocol and pipeline models | no error | both pass: messages in 1,374,983 and 611,676 states, pipeline in 369,982, 109,948 and 202,634 states; the H1 and H2 variants fail as they must | `make model` |
 
 ## Release 1.0
 
@@ -148,3 +201,7 @@ lint and coverage of the whole 4x4x4 mesh. Each is listed under known issues.
 | The router testbench prints errors before reset | `dv/unit/router` prints 40 "credit beyond the buffer depth" lines at cycle 0, before reset ends, and still passes. |
 | Equivalence is proved from reset | The equivalence jobs start both designs from one reset cycle. |
 | Not built yet | Layout of the full 4x4x4 mesh, and a gate-level run of a routed netlist. |
+| Home streaming with evictions misses its figure | `home/stream.2` measures 0.144 line grants per cycle against 0.15 and is listed in `dv/tests/known_failures.txt`. The caches of the test move in step: every grant of a batch waits 40 cycles for memory while the send side idles, then the batch's EVICTs follow, so the send side is busy 86% of the time. |
+| Four home mutants survive their test | M40 and M41 change the reset value of a transaction entry's back-invalidation flag and source, which allocation overwrites before any reader looks at them. M46 and M47 widen or drop the busy-way terms of the victim choice. The twelve rows of the transaction table and directory pipeline stay outside `make mutants` until these are settled. |
+| The mesh system test needs 6 to 8 GB | `dv/run_tests.sh` gives each run of `dv/home/tests/mesh_tests.txt` three job slots. Verilator cannot build it (above 12 GB), so it gives no coverage. |
+| The home node is not yet closed | It has no coverage run, no formal proof, no layout, no equivalence check and no gate-level run. |
