@@ -138,19 +138,31 @@ module bn_home_regs_chk (
     for (counter = 0; counter < NUM_HCNT; counter = counter + 1) begin : g_counter
       wire [HCNT_W-1:0] count = cn_count_all[counter*HCNT_W+:HCNT_W];
 
+      // the previous value is kept in a register of its own, because Verilator samples $past of
+      // a part-select in a generate block at the wrong time
+      logic [HCNT_W-1:0] count_q;
+      logic clear_q;
+      logic seen_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= '0;
+          clear_q <= 1'b0;
+          seen_q  <= 1'b0;
+        end else begin
+          count_q <= count;
+          clear_q <= cn_clear;
+          seen_q  <= 1'b1;
+        end
+      end
+
       a_no_decrease :
-      assert property (@(posedge clk) disable iff (!rst_n) !$past(
-          cn_clear
-      ) |-> count >= $past(
-          count
-      ))
+      assert property (@(posedge clk) disable iff (!rst_n) seen_q && !clear_q |-> count >= count_q)
       else
         $error(
             "bn_home_regs_chk: counter %0d fell from %h to %h without a clear",
             counter,
-            $past(
-                count
-            ),
+            count_q,
             count
         );
 
