@@ -130,7 +130,37 @@ task automatic test_back_inval();
   miss_with_victim(readers[9], extra[$], busy, 0, victim, "miss after a WRITE_BACK");
   check_value("miss after a WRITE_BACK", victim, ANY_LINE);
 
-  expect_counter(CNT_BACK_INVALS, 9, "back_inval: BACK_INVALS");
+  // a way held in another set is free in this one: with the pointer at way p, the set after this
+  // one gets lines in ways 0 to p, the last of them held open, and a miss here still takes way p
+  begin
+    bit [39:0] others[$];
+    bit [39:0] expected;
+    bit [63:0] holders;
+    int pointer = victim_pointer;
+    for (int way = 0; way <= pointer; way++) begin
+      others.push_back(fresh_line(set + 1));
+      check(shadow_allocate(others[way], busy) == ANY_LINE, "fill of the next set");
+      if (way < pointer)
+        complete_request(20 + way % 4, RD_SHARED, others[way], "fill of the next set");
+    end
+    caches[24].hold_comp = 1'b1;
+    serve(24, RD_SHARED, others[pointer], "read held in the next set");
+    expected = shadow_line[shadow_set(lines[0])][pointer];
+    holders  = '0;
+    foreach (caches[n]) begin
+      if (caches[n] != null && caches[n].state_of(expected) != ST_I) holders[n] = 1'b1;
+    end
+    extra.push_back(fresh_line(set));
+    // the held line is passed as busy so that the miss does not wait for the whole network
+    miss_with_victim(25, extra[$], others[pointer:pointer], holders, victim, $sformatf(
+                     "miss while way %0d of the next set is held", pointer));
+    check_value("a way held in another set is not passed by", victim, expected);
+    caches[24].hold_comp = 1'b0;
+    caches[24].release_comp();
+    wait_quiet(4000, "read held in the next set");
+  end
+
+  expect_counter(CNT_BACK_INVALS, 10, "back_inval: BACK_INVALS");
   read_counter(CNT_RETRIES, value);
   check_value("back_inval: RETRIES", value, 0);
   finish_directed("back_inval");
