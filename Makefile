@@ -71,7 +71,7 @@ $(BUILD)/lib/%.lib:
 
 # units whose mutants run in CI
 MUTANT_UNITS ?= input_unit alloc router planner ni ctrl \
-  home_intake home_dir home_snoop home_rsp_in home_rsp_out home_mem home_lbuf home_regs
+  home_intake home_tt home_dir home_snoop home_rsp_in home_rsp_out home_mem home_lbuf home_regs
 
 mutants:
 	JOBS=$(JOBS) bash dv/mutants/run.sh $(MUTANT_UNITS)
