@@ -15,20 +15,6 @@ names=()
 commands=()
 weights=()
 
-# unit testbenches: one file list per top module
-for file_list in dv/unit/*/tb_*.f; do
-  [[ -e "$file_list" ]] || continue
-  top=$(basename "$file_list" .f)
-  unit=$(basename "$(dirname "$file_list")")
-  dut=""
-  if [[ -n "$(find rtl -name "bn_${unit}.v" -print -quit)" ]]; then
-    dut=bn_${unit}
-  fi
-  names+=("unit/${top#tb_}")
-  commands+=("SIM_DUT=$dut $SIM $file_list $top $unit_seed")
-  weights+=(1)
-done
-
 # test lists: name seed [plusargs], one file list and top module per list. A run of WEIGHT takes
 # that many job slots, for simulations that need more memory than one slot allows.
 add_list() {
@@ -47,12 +33,27 @@ add_list() {
   done < "$list"
 }
 
-add_list "$top_list" "" tb_top bn_noc 1 "-f rtl/bn_noc.f" "-f rtl/checkers.f" "-f dv/tb/tb.f"
-add_list dv/home/tests/home_tests.txt home/ tb_home bn_home 1 \
-  "-f rtl/home/home.f" "-f rtl/home/home_checkers.f" "-f dv/ram/ram_models.f" "-f dv/home/tb/tb.f"
+# the heaviest runs start first, so that the others fill the slots around them
 add_list dv/home/tests/mesh_tests.txt home_mesh/ tb_home_mesh bn_noc 3 \
   "-f rtl/bn_noc.f" "-f rtl/checkers.f" "-f rtl/home/home_units.f" "-f rtl/home/checkers/checkers.f" \
   "-f dv/ram/ram_models.f" "-f dv/home/mesh/mesh.f"
+add_list "$top_list" "" tb_top bn_noc 1 "-f rtl/bn_noc.f" "-f rtl/checkers.f" "-f dv/tb/tb.f"
+add_list dv/home/tests/home_tests.txt home/ tb_home bn_home 1 \
+  "-f rtl/home/home.f" "-f rtl/home/home_checkers.f" "-f dv/ram/ram_models.f" "-f dv/home/tb/tb.f"
+
+# unit testbenches: one file list per top module
+for file_list in dv/unit/*/tb_*.f; do
+  [[ -e "$file_list" ]] || continue
+  top=$(basename "$file_list" .f)
+  unit=$(basename "$(dirname "$file_list")")
+  dut=""
+  if [[ -n "$(find rtl -name "bn_${unit}.v" -print -quit)" ]]; then
+    dut=bn_${unit}
+  fi
+  names+=("unit/${top#tb_}")
+  commands+=("SIM_DUT=$dut $SIM $file_list $top $unit_seed")
+  weights+=(1)
+done
 
 # a known failure is listed by test name, or by name.seed for one seed alone
 is_known() {
