@@ -49,7 +49,7 @@ Units
    * - response sender
      - ``bn_home_rsp_out``
      - ``ro_``
-     - oldest ready response, line buffer read, RSP send
+     - ready responses, single-flit ones first, line buffer read, RSP send
    * - line buffer
      - ``bn_home_lbuf``
      - ``lb_``
@@ -239,8 +239,10 @@ line buffer write (``ri_lb_we``) go out together. ``ri_lb_claim`` is a flop that
 R1 holds an RSP with the line flag, and it takes the line buffer's write port from the memory
 interface for that cycle.
 
-Response sender. ``tt_rsp_valid`` offers the oldest ready response (index, opcode, destination,
-address). ``ro_take`` takes it, and the TT stops offering it from the next cycle. For DATA_S and
+Response sender. ``tt_rsp_valid`` offers the oldest ready single-flit response, or else the oldest
+ready line grant (index, opcode, destination, address). Single-flit responses go first because
+they free their entries at once, while a grant holds its entry until COMP_ACK, so the table turns
+over faster while the send side is full. ``ro_take`` takes it, and the TT stops offering it from the next cycle. For DATA_S and
 DATA_E the sender reads the line buffer. ``ro_sent_valid`` reports the RSP send handshake.
 
 Line buffer. The response intake writes first: ``lb_mi_wready`` is ``~ri_lb_claim``, and the

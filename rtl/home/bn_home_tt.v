@@ -293,6 +293,22 @@ module bn_home_tt (
   assign tt_used = tt_used_q;
   assign tt_binv_used = tt_binv_used_q;
 
+  // Single-flit responses go ahead of line grants. They free their entries at once, while a grant
+  // holds its entry until its COMP_ACK, so the table turns over faster when the send side is full.
+  wire [TT_ENTRIES-1:0] tt_rsp_short_vec;
+  wire [TT_ENTRIES-1:0] tt_rsp_order_vec;
+
+  genvar short;
+  generate
+    for (short = 0; short < TT_ENTRIES; short = short + 1) begin : g_rsp_short
+      assign tt_rsp_short_vec[short] = tt_rsp_ready_vec[short] &
+          (tt_rsp_op_all[short*OP_W+:OP_W] != RSP_DATA_S) &
+          (tt_rsp_op_all[short*OP_W+:OP_W] != RSP_DATA_E);
+    end
+  endgenerate
+
+  assign tt_rsp_order_vec = (|tt_rsp_short_vec) ? tt_rsp_short_vec : tt_rsp_ready_vec;
+
   // age order and oldest picks
   bn_home_tt_age u_age (
       .clk          (clk),
@@ -300,7 +316,7 @@ module bn_home_tt (
       .tt_alloc_vec (tt_alloc_vec),
       .tt_ready_vec (tt_ready_vec),
       .tt_new_vec   (tt_new_vec),
-      .tt_rsp_vec   (tt_rsp_ready_vec),
+      .tt_rsp_vec   (tt_rsp_order_vec),
       .tt_older     (tt_older),
       .tt_ready_pick(tt_ready_pick),
       .tt_new_pick  (tt_new_pick),

@@ -315,8 +315,9 @@ module tb_home_tt;
   // an entry that holds a way of entry i's set and completes now
   function automatic bit set_holder_done(int i);
     for (int j = 0; j < N; j++) begin
-      if (j != i && model[j].st == S_ACTIVE && model[j].hold && done_of(j) &&
-          model[j].addr[SET_W-1:0] == model[i].addr[SET_W-1:0])
+      if (j != i && model[j].st == S_ACTIVE && model[j].hold && done_of(
+              j
+          ) && model[j].addr[SET_W-1:0] == model[i].addr[SET_W-1:0])
         return 1;
     end
     return 0;
@@ -363,10 +364,19 @@ module tb_home_tt;
     return e.rsp_pend && !e.snp && e.acks == 0 && (e.held || !is_data_op(e.rsp_op));
   endfunction
 
+  // the oldest ready single-flit response, else the oldest ready line grant
   function automatic int rsp_pick();
     int pick = -1;
+    bit short_pick = 0;
     for (int i = 0; i < N; i++) begin
-      if (rsp_ready(i) && (pick < 0 || model[i].seq < model[pick].seq)) pick = i;
+      bit short_rsp;
+      if (!rsp_ready(i)) continue;
+      short_rsp = model[i].rsp_op != RSP_DATA_S && model[i].rsp_op != RSP_DATA_E;
+      if (pick < 0 || (short_rsp && !short_pick) ||
+          (short_rsp == short_pick && model[i].seq < model[pick].seq)) begin
+        pick = i;
+        short_pick = short_rsp;
+      end
     end
     return pick;
   endfunction
@@ -822,8 +832,9 @@ module tb_home_tt;
     for (int i = 0; i < N; i++) begin
       if (model[i].st != S_WAIT) continue;
       if (model[i].kind == WAIT_ENTRY ? any_release :
-          model[i].kind == WAIT_WAY ? (done[model[i].rec] || set_holder_done(i)) :
-          done[model[i].rec]) begin
+          model[i].kind == WAIT_WAY ? (done[model[i].rec] || set_holder_done(
+              i
+          )) : done[model[i].rec]) begin
         next[i].st = S_READY;
         case (model[i].kind)
           WAIT_LINE: cov_wake_line++;

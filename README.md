@@ -152,10 +152,10 @@ Measured on the current RTL.
 | zero-load latency, RD_UNIQUE of a shared line | REQ to SNP in at most 8 cycles, last ack to RSP in at most 4 | 8 and 4 | `make test` (`home/latency`) |
 | lookup rate over different sets | one lookup every two cycles | 0.523 lookups per cycle | `make test` (`home/lookup_rate`) |
 | streaming RD_SHARED misses, filter with free ways | at least 0.18 line grants per cycle | 0.200 (the send side full) | `make test` (`home/stream.1`) |
-| streaming with caches evicting as they fill | at least 0.15 | 0.144, missed (see known issues) | `make test` (`home/stream.2`) |
+| streaming with caches evicting as they fill | at least 0.15 | 0.168 (the send side full) | `make test` (`home/stream.2`) |
 | streaming with a full filter | reported | 0.167, one back-invalidation per grant | `make test` (`home/stream.3`) |
 | SNP sends per transaction | one | 1.000 over 1,149 snooping transactions | `make test` (`home/snoops`) |
-| standalone and mesh system tests | all pass | 28 of 29 standalone runs and 4 of 4 mesh runs pass, 2 unit testbenches pass | `make test` |
+| standalone and mesh system tests | all pass | 29 of 29 standalone runs, 4 of 4 mesh runs and 2 unit testbenches pass | `make test` |
 | deliberate one-line test bugs M32 to M61 | every one caught, proved equivalent or waived (at most two) | 28 caught, 2 waived (M40 and M41, reset values that no port can see, reasons in `dv/mutants/waived.txt`); all 30 run in CI | `make mutants` |
 | home node at 2.777 ns, ASAP7 slow corner | no negative slack | +304.5 ps, 63,540 cells with 21 macros, 21,284 µm² | `make synth-home` |
 | protocol and pipeline models | no error | both pass: messages in 1,374,983 and 611,676 states, pipeline in 369,982, 109,948 and 202,634 states; the H1 and H2 variants fail as they must | `make model` |
@@ -201,7 +201,6 @@ lint and coverage of the whole 4x4x4 mesh. Each is listed under known issues.
 | The router testbench prints errors before reset | `dv/unit/router` prints 40 "credit beyond the buffer depth" lines at cycle 0, before reset ends, and still passes. |
 | Equivalence is proved from reset | The equivalence jobs start both designs from one reset cycle. |
 | Not built yet | Layout of the full 4x4x4 mesh, and a gate-level run of a routed netlist. |
-| Home streaming with evictions misses its figure | `home/stream.2` measures 0.144 line grants per cycle against 0.15 and is listed in `dv/tests/known_failures.txt`. The caches of the test move in step: every grant of a batch waits 40 cycles for memory while the send side idles, then the batch's EVICTs follow, so the send side is busy 86% of the time. |
 | Two home mutants are waived | M40 and M41 change the reset value of a transaction entry's back-invalidation flag and source, which allocation overwrites before any reader looks at them, so no test can see them. They are waived, not proved equivalent: a proof would have to take the whole home node. |
 | The mesh system test needs 6 to 8 GB | `dv/run_tests.sh` gives each run of `dv/home/tests/mesh_tests.txt` three job slots. Verilator cannot build it (above 12 GB), so it gives no coverage. |
 | The home node is not yet closed | It has no coverage run, no formal proof, no layout, no equivalence check and no gate-level run. |
