@@ -3,7 +3,8 @@ module tb_router_env (
     start,
     done,
     tests_passed,
-    tests_failed
+    tests_failed,
+    errors_outside
 );
 
   parameter int MESH_X = 4;
@@ -19,6 +20,7 @@ module tb_router_env (
   output logic done;
   output logic [31:0] tests_passed;
   output logic [31:0] tests_failed;
+  output logic [31:0] errors_outside;
 
   typedef struct packed {
     logic [VC_W-1:0] vc;
@@ -150,7 +152,10 @@ module tb_router_env (
   int key_count;
   int check_errors;
   int test_errors;
+  bit in_test;
   string test_name;
+  bit reset_seen;
+  wire judging = reset_seen && rst_n === 1'b1;
 
   // configuration the testbench loaded, per bank
   int bank_mode[2];
@@ -159,8 +164,13 @@ module tb_router_env (
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The router leaves its random power-on state at the first rising edge with rst_n low, not when
+  // rst_n falls at time 0. The monitors judge nothing before that edge and nothing in reset.
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   function automatic void fail(string msg);
     check_errors++;
+    if (!in_test) errors_outside++;
     $display("ERROR node %0d %s cycle %0d: %s", NODE_ID, test_name, cycle, msg);
   endfunction
 
@@ -373,7 +383,7 @@ module tb_router_env (
   always @(posedge clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int vc = 0; vc < NUM_VC; vc++) begin
-        if (rt_credit[port*NUM_VC+vc]) begin
+        if (judging && rt_credit[port*NUM_VC+vc]) begin
           if (!port_here(
                   port
               ) || !in_vc_legal(
@@ -520,7 +530,7 @@ module tb_router_env (
 
   always @(posedge clk) begin
     dn_credit <= '0;
-    if (rst_n) begin
+    if (judging) begin
       if (rt_trav !== lo_valid_lk) fail("traversal pulses differ from the output valids");
       if (!rt_busy && li_valid_lk == '0 && !drained())
         fail("router reports idle while it holds a flit");
@@ -673,6 +683,7 @@ module tb_router_env (
   task automatic begin_test(string name);
     test_name   = name;
     test_errors = check_errors;
+    in_test     = 1'b1;
     release_pct = 100;
   endtask
 
@@ -685,6 +696,8 @@ module tb_router_env (
       tests_failed++;
       $display("node %0d %s: FAIL (%0d errors)", NODE_ID, test_name, check_errors - test_errors);
     end
+    in_test   = 1'b0;
+    test_name = "outside a test";
   endtask
 
   // a random legal flit or packet on port
@@ -1021,6 +1034,9 @@ module tb_router_env (
     tests_passed = 0;
     tests_failed = 0;
     check_errors = 0;
+    errors_outside = 0;
+    in_test = 1'b0;
+    test_name = "outside a test";
     order_count = 0;
     key_count = 0;
     cycle = 0;

@@ -198,7 +198,6 @@ lint and coverage of the whole 4x4x4 mesh. Each is listed under known issues.
 | The full-mesh synthesis margins are thin | `make synth` meets the clock by 6.3 ps in the router of tile 26 and by 35.8 ps in the NI of tile 46. Each tile is optimized as a whole, and the worst router slack of one tile moved by up to 200 ps between runs whose router RTL was the same. The layouts of the router and of the 2x2x2 mesh keep at least 500 ps of WC setup slack. |
 | Synthesis joins the broadcast tree's per-tile registers | Each output of the broadcast tree drives all 64 tiles from one register (+674.1 ps at synthesis). A layout of the full mesh may need them kept apart. |
 | The router is larger than the plan's estimate | 120,215 cells against about 75,000 in the plan, because each buffered bit takes about 3.6 cells (doc/microarchitecture.rst). |
-| The router testbench prints errors before reset | `dv/unit/router` prints 40 "credit beyond the buffer depth" lines at cycle 0, before reset ends, and still passes. |
 | Equivalence is proved from reset | The equivalence jobs start both designs from one reset cycle. |
 | Not built yet | Layout of the full 4x4x4 mesh, and a gate-level run of a routed netlist. |
 | Two home mutants are waived | M40 and M41 change the reset value of a transaction entry's back-invalidation flag and source, which allocation overwrites before any reader looks at them, so no test can see them. They are waived, not proved equivalent: a proof would have to take the whole home node. |
