@@ -10,8 +10,8 @@ SLANG_MESH_2x2x2 := -G MESH_X=2 -G MESH_Y=2 -G MESH_Z=2
 VERILATOR_LINT := verilator --lint-only -Wall rtl/lint/verilator.vlt
 SLANG := slang -q
 
-HOME_SMALL := -GSETS=2 -GWAYS=2 -GMAX_OUT=1
-SLANG_HOME_SMALL := -G SETS=2 -G WAYS=2 -G MAX_OUT=1
+HOME_SMALL := -GSETS=2 -GWAYS=2 -GMAX_OUT=1 -GTT_ENTRIES=4 -GTT_BINV_KEEP=1
+SLANG_HOME_SMALL := -G SETS=2 -G WAYS=2 -G MAX_OUT=1 -G TT_ENTRIES=4 -G TT_BINV_KEEP=1
 RAM_MODELS := $(filter-out +%,$(shell cat dv/ram/ram_models.f))
 
 # slow-corner standard cells of the ASAP7 PDK

@@ -41,15 +41,25 @@ Parameters
      - 2
      - 1 to 3
      - requests that one cache may have outstanding at the home
+   * - ``TT_ENTRIES``
+     - 32
+     - power of two, 2 to 32
+     - transaction entries
+   * - ``TT_BINV_KEEP``
+     - 8
+     - 1 to ``TT_ENTRIES - 1``
+     - transaction entries kept for back-invalidations
 
 The filter tracks up to ``SETS * WAYS`` lines (2,048 by default). Requests enter an intake queue of
-``64 * MAX_OUT`` entries (128 by default). The upper limits of the parameters follow from the widths
-of the HOME_INFO and STATUS fields.
+``64 * MAX_OUT`` entries (128 by default). The upper limits of ``SETS``, ``WAYS`` and ``MAX_OUT``
+follow from the widths of the HOME_INFO and STATUS fields, and that of ``TT_ENTRIES`` from the
+index field of the tags.
 
-Every transaction in progress holds one of 32 transaction entries. The entry's index (0 to 31) is
-the index field in the tags of the transaction's messages and the ID of its memory requests. Eight
-entries are kept for back-invalidations, so at most 24 requests are in progress at once and later
-ones wait in the intake queue. A back-invalidation may take any free entry.
+Every transaction in progress holds one of ``TT_ENTRIES`` transaction entries. The entry's index
+(0 to ``TT_ENTRIES - 1``) is the index field in the tags of the transaction's messages and the ID
+of its memory requests. ``TT_BINV_KEEP`` entries are kept for back-invalidations, so at most
+``TT_ENTRIES - TT_BINV_KEEP`` requests (24 by default) are in progress at once and later ones wait
+in the intake queue. A back-invalidation may take any free entry.
 
 Ports
 -----
@@ -784,7 +794,7 @@ The home logs eight kinds of error. ``ERR_STATUS`` bit ``k`` is kind ``k``.
      - RSP dropped
    * - 4
      - RSP_IDLE
-     - an RSP whose index names an entry that holds no transaction
+     - an RSP whose index names an entry that holds no transaction, or is above ``TT_ENTRIES - 1``
      - RSP dropped
    * - 5
      - RSP_MISMATCH
@@ -856,8 +866,7 @@ unmapped.
      - HOME_INFO
      - RO
      - parameters
-     - [15:0] SETS, [23:16] WAYS, [31:24] transaction entries (32). The default instance reads
-       0x20080100.
+     - [15:0] SETS, [23:16] WAYS, [31:24] TT_ENTRIES. The default instance reads 0x20080100.
    * - 0x004
      - SLICE
      - RW

@@ -29,7 +29,8 @@ Units
    * - transaction table
      - ``bn_home_tt``
      - ``tt_``
-     - 32 entries, age order, wait records and wake-up, job flags, ack counters, completion
+     - ``TT_ENTRIES`` entries, age order, wait records and wake-up, job flags, ack counters,
+       completion
    * - directory pipeline
      - ``bn_home_dir``
      - ``dr_``
@@ -69,6 +70,10 @@ the platform's macros: ``fakeram_256x128`` for a 256-word one-port RAM of up to 
 1R1W register files ``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64``
 banked over the width for 32, 64 and 128 words. Their simulation models are in ``dv/ram``.
 
+The line buffer has ``TT_ENTRIES`` lines, kept in flops for 8 entries or fewer. A table of 16
+entries uses the 32-line register file, because its 16 lines are too large for flops and no register
+file is 16 words deep.
+
 Both wrappers read in one cycle: the address presented with the enable in one cycle gives the data
 in the next, and the data holds until the next read. A read of an address that is written in the
 same cycle returns undefined data, and the units never issue one.
@@ -98,12 +103,14 @@ An entry is in one of these states.
    * - ERROR
      - a request answered ERR, not looked up or refused at D4
 
-Request entries take a FREE entry while fewer than 24 request entries are in use. A
-back-invalidation takes any FREE entry, so eight entries are always left for them. A request that
-fails the intake checks takes an entry in the ERROR state and never enters the pipeline.
+Request entries take a FREE entry while fewer than ``TT_ENTRIES - TT_BINV_KEEP`` request entries
+(24 by default) are in use. A back-invalidation takes any FREE entry, so ``TT_BINV_KEEP`` entries
+are always left for them. A request that fails the intake checks takes an entry in the ERROR state
+and never enters the pipeline.
 
-Age is kept in a 32 x 32 matrix. An entry is older than every entry allocated after it, so a
-back-invalidation, allocated at D4, is younger than every request waiting for its lookup.
+Age is kept in a ``TT_ENTRIES`` x ``TT_ENTRIES`` matrix. An entry is older than every entry
+allocated after it, so a back-invalidation, allocated at D4, is younger than every request waiting
+for its lookup.
 
 The D0 candidate is the oldest READY entry, else the oldest NEW entry. Its line check is computed
 from registered state: the candidate is blocked when an ACTIVE entry on its line exists, of any
@@ -204,7 +211,8 @@ Unit interfaces
 
 Every signal named ``*_valid`` between units, other than the request and offer valids of the TT,
 is a one-cycle event, applied by its receiver at the next rising edge. Vectors that the TT exports
-are decoded from its flops, and no event input reaches them in the same cycle.
+are decoded from its flops, and no event input reaches them in the same cycle. Entry indices are
+5 bits wide at every table size, and vectors over the entries are ``TT_ENTRIES`` bits wide.
 
 Intake to TT. ``iq_valid`` with the head's source, opcode, address and ``iq_bad`` (the request
 failed the intake checks) is taken at an edge where ``tt_alloc_ready`` is high. ``tt_alloc_ready``
@@ -226,16 +234,18 @@ same cycle), ``dr_d4_snp_data``, ``dr_d4_rd``, ``dr_d4_rd_clean``, ``dr_d4_rsp``
 ``dr_binv_data`` when the victim was exclusive.
 
 Snoop sender. ``dr_snp_valid`` pushes a snoop (index, opcode, mask, address). At most one snoop per
-entry is queued, so the 32-entry queue never overflows and has no ready. The popcount of the mask
-is registered ahead of the send register, and ``sn_cnt_valid`` loads the entry's ack count in the
-cycle after the SNP send handshake, so an ack that arrives before its snoop was sent finds no ack
-expected. ``sn_sent`` and ``sn_targets`` report the handshake and the number of targets.
+entry is queued, so the queue of ``TT_ENTRIES`` entries never overflows and has no ready. The
+popcount of the mask is registered ahead of the send register, and ``sn_cnt_valid`` loads the
+entry's ack count in the cycle after the SNP send handshake, so an ack that arrives before its snoop
+was sent finds no ack expected. ``sn_sent`` and ``sn_targets`` report the handshake and the number
+of targets.
 
-Response intake. The received RSP is registered. In the next cycle (R1) the index selects the
-entry's address, source and expectations from the TT (``tt_live``, ``tt_exp_ack``,
-``tt_exp_data``, ``tt_exp_cack``, ``tt_exp_wbd``, ``tt_wbd_keep``), the checks run, and one event
-(``ri_ev_valid``: ack, COMP_ACK or WB_DATA, with ``ri_ev_data`` when the line is written) and the
-line buffer write (``ri_lb_we``) go out together. ``ri_lb_claim`` is a flop that is high whenever
+Response intake. The received RSP is registered, with its index also decoded one-hot over the
+entries, so an index above ``TT_ENTRIES - 1`` selects nothing and is dropped as RSP_IDLE. In the
+next cycle (R1) the index selects the entry's address, source and expectations from the TT
+(``tt_live``, ``tt_exp_ack``, ``tt_exp_data``, ``tt_exp_cack``, ``tt_exp_wbd``, ``tt_wbd_keep``),
+the checks run, and one event (``ri_ev_valid``: ack, COMP_ACK or WB_DATA, with ``ri_ev_data`` when
+the line is written) and the line buffer write (``ri_lb_we``) go out together. ``ri_lb_claim`` is a flop that is high whenever
 R1 holds an RSP with the line flag, and it takes the line buffer's write port from the memory
 interface for that cycle.
 

@@ -54,6 +54,8 @@ module bn_home (
   parameter SETS = 256;
   parameter WAYS = 8;
   parameter MAX_OUT = 2;
+  parameter TT_ENTRIES = 32;
+  parameter TT_BINV_KEEP = 8;
 
   `include "bn_defs.vh"
   `include "bn_home_defs.vh"
@@ -63,6 +65,7 @@ module bn_home (
   localparam WAY_W = $clog2(WAYS);
   localparam IQ_DEPTH = MASK_W * MAX_OUT;
   localparam IQ_CNT_W = $clog2(IQ_DEPTH) + 1;
+  localparam TT_CNT_W = $clog2(TT_ENTRIES) + 1;
 
   input clk;
   input rst_n;
@@ -308,8 +311,10 @@ module bn_home (
   );
 
   bn_home_tt #(
-      .SET_W(SET_W),
-      .WAY_W(WAY_W)
+      .SET_W       (SET_W),
+      .WAY_W       (WAY_W),
+      .TT_ENTRIES  (TT_ENTRIES),
+      .TT_BINV_KEEP(TT_BINV_KEEP)
   ) u_tt (
       .clk             (clk),
       .rst_n           (rs_rst_n),
@@ -392,8 +397,9 @@ module bn_home (
   );
 
   bn_home_dir #(
-      .SETS(SETS),
-      .WAYS(WAYS)
+      .SETS      (SETS),
+      .WAYS      (WAYS),
+      .TT_ENTRIES(TT_ENTRIES)
   ) u_dir (
       .clk            (clk),
       .rst_n          (rs_rst_n),
@@ -461,7 +467,9 @@ module bn_home (
       .sf_rdata   (sf_rdata)
   );
 
-  bn_home_snoop u_snoop (
+  bn_home_snoop #(
+      .TT_ENTRIES(TT_ENTRIES)
+  ) u_snoop (
       .clk         (clk),
       .rst_n       (rs_rst_n),
       .dr_snp_valid(dr_snp_valid),
@@ -481,7 +489,9 @@ module bn_home (
       .sn_targets  (sn_targets)
   );
 
-  bn_home_rsp_in u_rsp_in (
+  bn_home_rsp_in #(
+      .TT_ENTRIES(TT_ENTRIES)
+  ) u_rsp_in (
       .clk         (clk),
       .rst_n       (rs_rst_n),
       .run         (rs_run),
@@ -540,7 +550,9 @@ module bn_home (
       .rsp_tx_data  (rsp_tx_data)
   );
 
-  bn_home_lbuf u_lbuf (
+  bn_home_lbuf #(
+      .TT_ENTRIES(TT_ENTRIES)
+  ) u_lbuf (
       .clk         (clk),
       .rst_n       (rs_rst_n),
       .ri_lb_claim (ri_lb_claim),
@@ -560,7 +572,9 @@ module bn_home (
       .lb_rdata    (lb_rdata)
   );
 
-  bn_home_mem u_mem (
+  bn_home_mem #(
+      .TT_ENTRIES(TT_ENTRIES)
+  ) u_mem (
       .clk             (clk),
       .rst_n           (rs_rst_n),
       .run             (rs_run),
@@ -604,9 +618,10 @@ module bn_home (
   );
 
   bn_home_regs #(
-      .SETS   (SETS),
-      .WAYS   (WAYS),
-      .MAX_OUT(MAX_OUT)
+      .SETS      (SETS),
+      .WAYS      (WAYS),
+      .MAX_OUT   (MAX_OUT),
+      .TT_ENTRIES(TT_ENTRIES)
   ) u_regs (
       .clk          (clk),
       .rst_n        (rs_rst_n),

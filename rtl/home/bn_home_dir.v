@@ -55,6 +55,7 @@ module bn_home_dir (
 
   parameter SETS = 256;
   parameter WAYS = 8;
+  parameter TT_ENTRIES = 32;
 
   `include "bn_defs.vh"
   `include "bn_home_defs.vh"
@@ -257,8 +258,9 @@ module bn_home_dir (
   wire [WAY_W-1:0] dr_d3_pointer;
 
   bn_home_dir_victim #(
-      .SETS(SETS),
-      .WAYS(WAYS)
+      .SETS      (SETS),
+      .WAYS      (WAYS),
+      .TT_ENTRIES(TT_ENTRIES)
   ) u_victim (
       .dr_d3_rdata   (dr_d3_rdata_q),
       .dr_d3_tag     (dr_d3_addr_q[ADDR_W-1:SET_W]),

@@ -17,6 +17,7 @@ module bn_home_dir_victim (
 
   parameter SETS = 256;
   parameter WAYS = 8;
+  parameter TT_ENTRIES = 32;
 
   `include "bn_defs.vh"
   `include "bn_home_defs.vh"

@@ -18,8 +18,15 @@ module bn_home_lbuf (
     lb_rdata
 );
 
+  parameter TT_ENTRIES = 32;
+
   `include "bn_defs.vh"
   `include "bn_home_defs.vh"
+
+  // Sixteen lines are too many for flops and no register file is 16 words deep, so they take the
+  // 32-line one.
+  localparam LB_DEPTH = (TT_ENTRIES == 16) ? 32 : TT_ENTRIES;
+  localparam LB_ADDR_W = $clog2(LB_DEPTH);
 
   input clk;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -47,10 +54,13 @@ module bn_home_lbuf (
   output [LINE_W-1:0] lb_rdata;
 
   wire lb_we;
-  wire [TT_IDX_W-1:0] lb_widx;
   wire [LINE_W-1:0] lb_wdata;
   wire lb_re;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a smaller table never names a line above its last entry, so the upper index bits go unread
+  wire [TT_IDX_W-1:0] lb_widx;
   wire [TT_IDX_W-1:0] lb_ridx;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The write select is the claim flop rather than the intake's late write enable, which
   // depends on its checks. The memory interface does not write while the claim is up.
@@ -66,15 +76,15 @@ module bn_home_lbuf (
   assign lb_ridx = ro_lb_re ? ro_lb_idx : mi_lb_ridx;
 
   bn_ram_1r1w #(
-      .DEPTH(TT_ENTRIES),
+      .DEPTH(LB_DEPTH),
       .WIDTH(LINE_W)
   ) u_ram (
       .clk      (clk),
       .ram_we   (lb_we),
-      .ram_waddr(lb_widx),
+      .ram_waddr(lb_widx[LB_ADDR_W-1:0]),
       .ram_wdata(lb_wdata),
       .ram_re   (lb_re),
-      .ram_raddr(lb_ridx),
+      .ram_raddr(lb_ridx[LB_ADDR_W-1:0]),
       .ram_rdata(lb_rdata)
   );
 

@@ -41,6 +41,8 @@ module bn_home_mem (
     mem_wr_rsp_id
 );
 
+  parameter TT_ENTRIES = 32;
+
   `include "bn_defs.vh"
   `include "bn_home_defs.vh"
 

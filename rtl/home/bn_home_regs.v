@@ -44,6 +44,7 @@ module bn_home_regs (
   parameter SETS = 256;
   parameter WAYS = 8;
   parameter MAX_OUT = 2;
+  parameter TT_ENTRIES = 32;
 
   `include "bn_defs.vh"
   `include "bn_home_defs.vh"
@@ -51,6 +52,7 @@ module bn_home_regs (
 
   localparam IQ_DEPTH = MASK_W * MAX_OUT;
   localparam IQ_CNT_W = $clog2(IQ_DEPTH) + 1;
+  localparam TT_CNT_W = $clog2(TT_ENTRIES) + 1;
   localparam INTAKE_W = HST_INTAKE_HI - HST_INTAKE_LO + 1;
   localparam CNT_SEL_W = 4;
   localparam ERR_SOURCES = 3;
@@ -175,8 +177,8 @@ module bn_home_regs (
 
     rg_status_word = {APB_DATA_W{1'b0}};
     rg_status_word[HST_INIT_DONE] = st_init_done_q;
-    rg_status_word[HST_TT_HI:HST_TT_LO] = st_tt_used_q;
-    rg_status_word[HST_BINV_HI:HST_BINV_LO] = st_binv_used_q;
+    rg_status_word[HST_TT_LO+:TT_CNT_W] = st_tt_used_q;
+    rg_status_word[HST_BINV_LO+:TT_CNT_W] = st_binv_used_q;
     rg_status_word[HST_INTAKE_HI:HST_INTAKE_LO] = st_intake_q;
 
     rg_err_info_word = {APB_DATA_W{1'b0}};

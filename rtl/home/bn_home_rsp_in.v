@@ -33,6 +33,8 @@ module bn_home_rsp_in (
     ri_err_addr
 );
 
+  parameter TT_ENTRIES = 32;
+
   `include "bn_defs.vh"
   `include "bn_home_defs.vh"
 

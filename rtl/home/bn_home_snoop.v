@@ -18,12 +18,14 @@ module bn_home_snoop (
     sn_targets
 );
 
+  parameter TT_ENTRIES = 32;
+
   `include "bn_defs.vh"
   `include "bn_home_defs.vh"
 
   // queued snoop {opcode, index, address, mask}
   localparam WORD_W = OP_W + TT_IDX_W + ADDR_W + MASK_W;
-  localparam QUEUE_CNT_W = TT_IDX_W + 1;
+  localparam QUEUE_CNT_W = $clog2(TT_ENTRIES) + 1;
 
   input clk;
   input rst_n;

@@ -81,10 +81,14 @@ module bn_home_tt (
 
   parameter SET_W = 8;
   parameter WAY_W = 3;
+  parameter TT_ENTRIES = 32;
+  parameter TT_BINV_KEEP = 8;
 
   `include "bn_defs.vh"
   `include "bn_home_defs.vh"
 
+  localparam TT_REQ_MAX = TT_ENTRIES - TT_BINV_KEEP;
+  localparam TT_CNT_W = $clog2(TT_ENTRIES) + 1;
   localparam [TT_ENTRIES-1:0] ONE = {{(TT_ENTRIES - 1) {1'b0}}, 1'b1};
 
   input clk;
@@ -276,7 +280,10 @@ module bn_home_tt (
   end
 
   wire tt_room_same = tt_req_left < TT_REQ_MAX[TT_CNT_W-1:0];
+  // a limit of one request (TT_ENTRIES of 2) makes this compare constant
+  /* verilator lint_off UNSIGNED */
   wire tt_room_less = tt_req_left < TT_REQ_MAX[TT_CNT_W-1:0] - {{(TT_CNT_W - 1) {1'b0}}, 1'b1};
+  /* verilator lint_on UNSIGNED */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,7 +317,9 @@ module bn_home_tt (
   assign tt_rsp_order_vec = (|tt_rsp_short_vec) ? tt_rsp_short_vec : tt_rsp_ready_vec;
 
   // age order and oldest picks
-  bn_home_tt_age u_age (
+  bn_home_tt_age #(
+      .TT_ENTRIES(TT_ENTRIES)
+  ) u_age (
       .clk          (clk),
       .rst_n        (rst_n),
       .tt_alloc_vec (tt_alloc_vec),
@@ -325,7 +334,8 @@ module bn_home_tt (
 
   // line check
   bn_home_tt_line #(
-      .SET_W(SET_W)
+      .SET_W     (SET_W),
+      .TT_ENTRIES(TT_ENTRIES)
   ) u_line (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -418,7 +428,8 @@ module bn_home_tt (
   generate
     for (index = 0; index < TT_ENTRIES; index = index + 1) begin : g_entry
       bn_home_tt_entry #(
-          .WAY_W(WAY_W)
+          .WAY_W     (WAY_W),
+          .TT_ENTRIES(TT_ENTRIES)
       ) u_entry (
           .clk            (clk),
           .rst_n          (rst_n),

@@ -11,6 +11,8 @@ module bn_home_tt_age (
     tt_rsp_pick
 );
 
+  parameter TT_ENTRIES = 32;
+
   `include "bn_home_defs.vh"
 
   localparam PAIRS = (TT_ENTRIES * (TT_ENTRIES - 1)) >> 1;

@@ -74,6 +74,7 @@ module bn_home_tt_entry (
 );
 
   parameter WAY_W = 3;
+  parameter TT_ENTRIES = 32;
 
   `include "bn_defs.vh"
   `include "bn_home_defs.vh"

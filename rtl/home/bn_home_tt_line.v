@@ -16,6 +16,7 @@ module bn_home_tt_line (
 );
 
   parameter SET_W = 8;
+  parameter TT_ENTRIES = 32;
 
   `include "bn_defs.vh"
   `include "bn_home_defs.vh"

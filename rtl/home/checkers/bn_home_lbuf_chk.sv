@@ -1,4 +1,6 @@
-module bn_home_lbuf_chk (
+module bn_home_lbuf_chk #(
+    parameter int ENTRIES = 32
+) (
     input logic clk,
     input logic rst_n,
     input logic ri_lb_claim,
@@ -61,8 +63,8 @@ module bn_home_lbuf_chk (
   else $error("bn_home_lbuf_chk: line %0d read while it is written", $sampled(read_idx));
 
   // reference copy of the lines
-  logic [511:0] lines[32];
-  logic [31:0] known;
+  logic [511:0] lines[ENTRIES];
+  logic [ENTRIES-1:0] known;
   logic expect_line;
   logic [4:0] expect_idx;
   logic [511:0] expect_data;
@@ -88,7 +90,9 @@ module bn_home_lbuf_chk (
 
 endmodule
 
-bind bn_home_lbuf bn_home_lbuf_chk u_bn_home_lbuf_chk (
+bind bn_home_lbuf bn_home_lbuf_chk #(
+    .ENTRIES(TT_ENTRIES)
+) u_bn_home_lbuf_chk (
     .clk(clk),
     .rst_n(rst_n),
     .ri_lb_claim(ri_lb_claim),

@@ -1,10 +1,12 @@
-module bn_home_mem_chk (
+module bn_home_mem_chk #(
+    parameter int ENTRIES = 32
+) (
     input logic clk,
     input logic rst_n,
     input logic run,
-    input logic [31:0] tt_need_rd,
-    input logic [31:0] tt_need_wr,
-    input logic [32*40-1:0] tt_addr_all,
+    input logic [ENTRIES-1:0] tt_need_rd,
+    input logic [ENTRIES-1:0] tt_need_wr,
+    input logic [ENTRIES*40-1:0] tt_addr_all,
     input logic mi_rd_take_valid,
     input logic [4:0] mi_rd_take_idx,
     input logic mi_rd_done_valid,
@@ -52,13 +54,13 @@ module bn_home_mem_chk (
   assign wr_rsp_fire = mem_wr_rsp_valid && mem_wr_rsp_ready;
 
   // IDs with a request outstanding, and the jobs taken and not yet sent
-  logic [31:0] rd_outstanding;
-  logic [31:0] wr_outstanding;
-  logic [31:0] rd_taken;
-  logic [31:0] wr_taken;
-  logic [39:0] wr_taken_addr  [32];
-  logic [39:0] rd_taken_addr  [32];
-  logic [ 4:0] wr_line_idx;
+  logic [ENTRIES-1:0] rd_outstanding;
+  logic [ENTRIES-1:0] wr_outstanding;
+  logic [ENTRIES-1:0] rd_taken;
+  logic [ENTRIES-1:0] wr_taken;
+  logic [39:0] wr_taken_addr[ENTRIES];
+  logic [39:0] rd_taken_addr[ENTRIES];
+  logic [4:0] wr_line_idx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,7 +189,9 @@ module bn_home_mem_chk (
 
 endmodule
 
-bind bn_home_mem bn_home_mem_chk u_bn_home_mem_chk (
+bind bn_home_mem bn_home_mem_chk #(
+    .ENTRIES(TT_ENTRIES)
+) u_bn_home_mem_chk (
     .clk(clk),
     .rst_n(rst_n),
     .run(run),

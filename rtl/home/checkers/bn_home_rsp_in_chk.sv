@@ -55,7 +55,7 @@ module bn_home_rsp_in_chk #(
 );
 
   initial begin
-    if (TAG_W != OP_W + IDX_W || ENTRIES != (1 << IDX_W)) begin
+    if (TAG_W != OP_W + IDX_W || ENTRIES > (1 << IDX_W)) begin
       $error("bn_home_rsp_in_chk: bad parameters TAG_W %0d ENTRIES %0d", TAG_W, ENTRIES);
     end
   end
@@ -92,6 +92,7 @@ module bn_home_rsp_in_chk #(
   // expected outcome from the entry state in this cycle
   logic answer;
   logic bad_op;
+  logic in_table;
   logic idle;
   logic mismatch;
   logic unexpected;
@@ -103,7 +104,9 @@ module bn_home_rsp_in_chk #(
 
   assign answer = held_op == COMP_ACK || held_op == WB_DATA;
   assign bad_op = !(held_op == SNP_ACK || answer);
-  assign idle = !tt_live[held_idx];
+  // an index beyond the table names no transaction
+  assign in_table = int'(held_idx) < ENTRIES;
+  assign idle = !in_table || !tt_live[held_idx];
   assign mismatch = tt_addr_all[held_idx*ADDR_W+:ADDR_W] != held_addr ||
       (answer && (tt_binv[held_idx] || tt_src_all[held_idx*NODE_W+:NODE_W] != held_src));
   assign unexpected = (held_op == COMP_ACK && !tt_exp_cack[held_idx]) ||

@@ -31,7 +31,7 @@ module bn_home_snoop_chk #(
 );
 
   initial begin
-    if (TAG_W != OP_W + IDX_W || ENTRIES != (1 << IDX_W) || (1 << (ACK_W - 1)) < MASK_W) begin
+    if (TAG_W != OP_W + IDX_W || ENTRIES > (1 << IDX_W) || (1 << (ACK_W - 1)) < MASK_W) begin
       $error("bn_home_snoop_chk: bad parameters TAG_W %0d ENTRIES %0d ACK_W %0d", TAG_W, ENTRIES,
              ACK_W);
     end
@@ -59,6 +59,11 @@ module bn_home_snoop_chk #(
   else $error("bn_home_snoop_chk: unknown field with snp_tx_valid");
 
   // pushes
+  a_push_index :
+  assert property (@(posedge clk) disable iff (!rst_n) dr_snp_valid |-> int'(dr_snp_idx) < ENTRIES)
+  else
+    $error("bn_home_snoop_chk: snoop pushed for entry %0d of %0d", $sampled(dr_snp_idx), ENTRIES);
+
   a_push_mask :
   assert property (@(posedge clk) disable iff (!rst_n) dr_snp_valid |-> dr_snp_mask != '0)
   else

@@ -72,7 +72,8 @@ module bn_home_tt_chk #(
 );
 
   initial begin
-    if (ENTRIES != (1 << IDX_W) || REQ_MAX >= ENTRIES || CAND_BOUND < ENTRIES) begin
+    if (ENTRIES < 2 || ENTRIES > (1 << IDX_W) || (ENTRIES & (ENTRIES - 1)) != 0 || REQ_MAX < 1 ||
+        REQ_MAX >= ENTRIES || CAND_BOUND < ENTRIES) begin
       $error("bn_home_tt_chk: bad parameters ENTRIES %0d IDX_W %0d REQ_MAX %0d CAND_BOUND %0d",
              ENTRIES, IDX_W, REQ_MAX, CAND_BOUND);
     end
@@ -88,6 +89,20 @@ module bn_home_tt_chk #(
       {tt_alloc_ready, tt_cand_valid, tt_free_valid, tt_rsp_valid, tt_live, tt_need_rd, tt_need_wr}
   ))
   else $error("bn_home_tt_chk: unknown ready, offer or vector");
+
+  // every index between the units names an entry of the table
+  a_index_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!tt_cand_valid || int'(tt_cand_idx) < ENTRIES) &&
+      (!tt_rsp_valid || int'(tt_rsp_idx) < ENTRIES) &&
+      (!dr_d4_valid || int'(dr_d4_idx) < ENTRIES) &&
+      (!dr_binv_valid || int'(dr_binv_idx) < ENTRIES) &&
+      (!sn_cnt_valid || int'(sn_cnt_idx) < ENTRIES) &&
+      (!ri_ev_valid || int'(ri_ev_idx) < ENTRIES) &&
+      (!mi_rd_take_valid || int'(mi_rd_take_idx) < ENTRIES) &&
+      (!mi_wr_take_valid || int'(mi_wr_take_idx) < ENTRIES) &&
+      (!ro_sent_valid || int'(ro_sent_idx) < ENTRIES))
+  else $error("bn_home_tt_chk: an index beyond entry %0d", ENTRIES - 1);
 
   // one state per entry
   logic [ENTRIES-1:0] states_ok;

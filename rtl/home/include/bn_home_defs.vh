@@ -1,9 +1,5 @@
-// transaction table
-localparam TT_ENTRIES = 32;
+// transaction table index, wide enough for the largest table of 32 entries
 localparam TT_IDX_W = 5;
-localparam TT_BINV_KEEP = 8;
-localparam TT_REQ_MAX = TT_ENTRIES - TT_BINV_KEEP;
-localparam TT_CNT_W = 6;
 localparam ACK_W = 7;
 
 // tag = {opcode, index}
