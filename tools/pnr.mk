@@ -1,26 +1,38 @@
-# layout of one router and the 2x2x2 mesh under the stock flow
+# layout of one router, the 2x2x2 mesh and the home node under the stock flow
 PNR_BUILD ?= build/pnr
-PNR_DESIGNS ?= router noc2
+PNR_DESIGNS ?= router noc2 home
 PNR_CORES ?= 3
 OPENROAD_EXE ?= /usr/local/bin/laypnr
 
 PNR_TOP_router := bn_router
 PNR_PARAMETERS_router := NODE_ID=$(ROUTER_NODE)
 PNR_FILES_router := rtl/router/router.f
+PNR_SDC_router := syn/bn_router.sdc
+PNR_CONFIG_router := syn/config.mk
 
 PNR_TOP_noc2 := bn_noc
 PNR_PARAMETERS_noc2 := MESH_X=2 MESH_Y=2 MESH_Z=2
 PNR_FILES_noc2 := rtl/bn_noc.f
+PNR_SDC_noc2 := syn/bn_router.sdc
+PNR_CONFIG_noc2 := syn/config.mk
+
+PNR_TOP_home := bn_home
+PNR_PARAMETERS_home :=
+PNR_FILES_home := rtl/home/home.f
+PNR_SDC_home := syn/bn_home.sdc
+PNR_CONFIG_home := syn/config_home.mk
+PNR_MACRO_LIBS_home := $(HOME_MACRO_LIB_FILES)
 
 # routed netlists, read by the equivalence check
 PNR_NETLIST_router := $(PNR_BUILD)/router/bn_router.v
 PNR_NETLIST_noc2 := $(PNR_BUILD)/noc2/bn_noc.v
+PNR_NETLIST_home := $(PNR_BUILD)/home/bn_home.v
 
 pnr_flow_dir = $(abspath $(PNR_BUILD)/$(1)/flow)
 pnr_results = $(call pnr_flow_dir,$(1))/results/asap7/$(1)/base
 
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath syn/config.mk) \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG_$(1))) \
   FLOW_HOME=$(FLOW_HOME) \
   WORK_HOME=$(call pnr_flow_dir,$(1)) \
   DESIGN_NAME=$(PNR_TOP_$(1)) \
@@ -39,8 +51,14 @@ pnr:
 	done; \
 	exit $$failed
 
+# Only the groups helper takes macro libraries. Its per-group report would be slow on the flat
+# mesh, so designs without macros keep the plain helper.
 $(PNR_DESIGNS:%=pnr-synth-%): pnr-synth-%: $(SLOW_LIB_FILES)
-	$(call synthesize,$(PNR_BUILD)/$*/synth,$(PNR_TOP_$*),$(PNR_PARAMETERS_$*),syn/bn_router.sdc,$(PNR_FILES_$*))
+	$(if $(PNR_MACRO_LIBS_$*), \
+	  $(call synthesize_groups,$(PNR_BUILD)/$*/synth,$(PNR_TOP_$*),$(PNR_PARAMETERS_$*),$(PNR_SDC_$*),$(PNR_FILES_$*),,,$(PNR_MACRO_LIBS_$*)), \
+	  $(call synthesize,$(PNR_BUILD)/$*/synth,$(PNR_TOP_$*),$(PNR_PARAMETERS_$*),$(PNR_SDC_$*),$(PNR_FILES_$*)))
+
+pnr-synth-home: $(HOME_MACRO_LIB_FILES)
 
 # a clean flow folder, so that no report of an earlier run is read
 $(PNR_DESIGNS:%=pnr-flow-%): pnr-flow-%:
