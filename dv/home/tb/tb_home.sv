@@ -644,6 +644,7 @@ module tb_home #(
   `include "home_review.svh"
   `include "home_model_cases.svh"
   `include "home_measure.svh"
+  `include "home_gate_mix.svh"
 
   task automatic summary();
     longint failed = checks_failed + bn_tb_pkg::errors;
@@ -724,6 +725,7 @@ module tb_home #(
       "lookup_rate": test_lookup_rate();
       "stream": test_stream();
       "snoops": test_snoops();
+      "gate_mix": test_gate_mix();
       default: fail($sformatf("no test named %s", test_name));
     endcase
 
