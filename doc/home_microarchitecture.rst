@@ -183,9 +183,10 @@ Directory pipeline
    * - stage
      - work
    * - D0
-     - Takes the TT candidate. A set check against every lookup in D1 to D4 holds it. Otherwise a
-       blocked candidate goes to wait on its line and an unblocked one enters D1. Nothing enters
-       D1 in a cycle whose RAM slot belongs to a D4 write, or before the init walk ends.
+     - Takes the TT candidate. The candidate is held while a lookup of its set is in D1 to D4.
+       Otherwise a blocked candidate goes to wait on its line and an unblocked one enters D1.
+       Nothing enters D1 in a cycle whose RAM slot belongs to a D4 write, or before the init walk
+       ends.
    * - D1
      - Reads every way of the set.
    * - D2
@@ -197,6 +198,12 @@ Directory pipeline
    * - D4
      - Decides the action, writes the changed way, and gives the TT the entry's jobs, a resource
        wait, or ERROR. Allocates the back-invalidation entry and pushes the snoop.
+
+The set check of D0 is made for every entry at once. The directory compares the set of each entry
+with the sets of the valid lookups in D1 to D4 and returns one bit per entry (``dr_set_busy``). The
+TT selects the candidate's bit with the same one-hot pick that selects the candidate's fields. Both
+sides of the compare are flops, so the path from the oldest-entry pick to the D0 decision holds
+only an AND-OR over the entries, and the candidate's address reaches nothing but the D1 registers.
 
 A RAM write takes the slot of a read, so lookups of different sets enter D1 at most every second
 cycle while they write. The rotating pointer advances past each victim.
@@ -218,11 +225,16 @@ Intake to TT. ``iq_valid`` with the head's source, opcode, address and ``iq_bad`
 failed the intake checks) is taken at an edge where ``tt_alloc_ready`` is high. ``tt_alloc_ready``
 is low in a cycle in which D4 allocates a back-invalidation.
 
-TT to D0. ``tt_cand_valid`` offers the candidate with ``tt_cand_blocked``. ``dr_d0_go`` moves it
-to PIPE, ``dr_d0_wait`` to WAIT (line) with the TT's choice of blocking entry. Neither leaves it
-offered.
+TT to D0. ``tt_cand_valid`` offers the candidate with ``tt_cand_blocked`` and
+``tt_cand_set_busy``. ``tt_set_all`` gives the set of every entry, and ``dr_set_busy`` marks the
+entries whose set is in a valid stage from D1 to D4. It is decoded from the directory's stage
+registers and ``tt_set_all``, so no event reaches it in the same cycle. ``tt_cand_set_busy`` is the
+candidate's bit of ``dr_set_busy``. The bits of FREE entries follow stale sets and are never
+selected. ``dr_d0_go`` moves the candidate to PIPE, ``dr_d0_wait`` to WAIT (line) with the TT's
+choice of blocking entry. Neither is given while ``tt_cand_set_busy`` is high, and neither leaves
+the candidate offered.
 
-D3 and D4. ``tt_way_hold``, ``tt_set_all`` and ``tt_way_all`` give the ways that entries hold.
+D3 and D4. ``tt_way_hold`` and ``tt_way_all``, with ``tt_set_all``, give the ways that entries hold.
 ``tt_free_valid`` and ``tt_free_idx`` name the FREE entry that a back-invalidation would take.
 ``dr_d4_valid`` ends the lookup of ``dr_d4_idx`` with one of: ``dr_d4_wait`` (kind
 ``WAIT_WAY`` with the holding entry, or ``WAIT_ENTRY``), ``dr_d4_err`` (ERR to the requester), or

@@ -7,8 +7,10 @@ module bn_home_dir (
     tt_cand_src,
     tt_cand_addr,
     tt_cand_blocked,
+    tt_cand_set_busy,
     dr_d0_go,
     dr_d0_wait,
+    dr_set_busy,
     tt_way_hold,
     tt_set_all,
     tt_way_all,
@@ -82,8 +84,10 @@ module bn_home_dir (
   input [NODE_W-1:0] tt_cand_src;
   input [ADDR_W-1:0] tt_cand_addr;
   input tt_cand_blocked;
+  input tt_cand_set_busy;
   output dr_d0_go;
   output dr_d0_wait;
+  output [TT_ENTRIES-1:0] dr_set_busy;
 
   // ways held and the entry kept for a back-invalidation
   input [TT_ENTRIES-1:0] tt_way_hold;
@@ -174,17 +178,27 @@ module bn_home_dir (
   reg [DIR_RAM_W-1:0] dr_d4_word_q;
   reg [TT_IDX_W-1:0] dr_d4_holder_q;
 
-  wire [SET_W-1:0] dr_d0_set = tt_cand_addr[SET_W-1:0];
   wire [SET_W-1:0] dr_d1_set = dr_d1_addr_q[SET_W-1:0];
   wire [SET_W-1:0] dr_d2_set = dr_d2_addr_q[SET_W-1:0];
   wire [SET_W-1:0] dr_d3_set = dr_d3_addr_q[SET_W-1:0];
   wire [SET_W-1:0] dr_d4_set = dr_d4_addr_q[SET_W-1:0];
 
+  // The set check is made for every entry from flops, and the TT picks the candidate's bit with
+  // its one-hot pick. This keeps the candidate's address mux and the compare off dr_d0_go.
+  genvar entry;
+  generate
+    for (entry = 0; entry < TT_ENTRIES; entry = entry + 1) begin : g_set_busy
+      wire [SET_W-1:0] dr_entry_set = tt_set_all[entry*SET_W+:SET_W];
+
+      assign dr_set_busy[entry] = (dr_d1_valid_q & (dr_d1_set == dr_entry_set)) |
+          (dr_d2_valid_q & (dr_d2_set == dr_entry_set)) |
+          (dr_d3_valid_q & (dr_d3_set == dr_entry_set)) |
+          (dr_d4_valid_q & (dr_d4_set == dr_entry_set));
+    end
+  endgenerate
+
   // D0 set check
-  wire dr_d0_set_busy = (dr_d1_valid_q & (dr_d1_set == dr_d0_set)) |
-      (dr_d2_valid_q & (dr_d2_set == dr_d0_set)) | (dr_d3_valid_q & (dr_d3_set == dr_d0_set)) |
-      (dr_d4_valid_q & (dr_d4_set == dr_d0_set));
-  wire dr_d0_check = tt_cand_valid & dr_init_done_q & ~dr_d0_set_busy;
+  wire dr_d0_check = tt_cand_valid & dr_init_done_q & ~tt_cand_set_busy;
 
   // A lookup in D3 may write its way in the slot that a go would read in, so nothing goes while D3
   // is full, whether or not that lookup writes.
@@ -220,7 +234,6 @@ module bn_home_dir (
   // D2: RAM output, and the entries holding a way of the set
   wire [TT_ENTRIES-1:0] dr_d2_set_hold;
 
-  genvar entry;
   generate
     for (entry = 0; entry < TT_ENTRIES; entry = entry + 1) begin : g_set_hold
       assign dr_d2_set_hold[entry] = tt_way_hold[entry] &

@@ -14,8 +14,10 @@ module bn_home_tt (
     tt_cand_src,
     tt_cand_addr,
     tt_cand_blocked,
+    tt_cand_set_busy,
     dr_d0_go,
     dr_d0_wait,
+    dr_set_busy,
     tt_way_hold,
     tt_set_all,
     tt_way_all,
@@ -110,8 +112,10 @@ module bn_home_tt (
   output [NODE_W-1:0] tt_cand_src;
   output [ADDR_W-1:0] tt_cand_addr;
   output tt_cand_blocked;
+  output tt_cand_set_busy;
   input dr_d0_go;
   input dr_d0_wait;
+  input [TT_ENTRIES-1:0] dr_set_busy;
 
   // ways held and the entry for a back-invalidation
   output [TT_ENTRIES-1:0] tt_way_hold;
@@ -378,6 +382,7 @@ module bn_home_tt (
   assign tt_cand_src = tt_cand_src_r;
   assign tt_cand_addr = tt_cand_addr_r;
   assign tt_cand_blocked = |(tt_cand_pick & tt_blocked_vec);
+  assign tt_cand_set_busy = |(tt_cand_pick & dr_set_busy);
 
   // response offer: the oldest ready response
   always @(*) begin

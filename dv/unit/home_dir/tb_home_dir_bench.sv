@@ -51,6 +51,7 @@ module tb_home_dir_bench #(
   logic [5:0] tt_cand_src;
   logic [39:0] tt_cand_addr;
   logic tt_cand_blocked;
+  logic tt_cand_set_busy;
   logic [ENTRIES-1:0] tt_way_hold;
   logic [ENTRIES*SET_W-1:0] tt_set_all;
   logic [ENTRIES*WAY_W-1:0] tt_way_all;
@@ -60,6 +61,7 @@ module tb_home_dir_bench #(
   // directory pipeline outputs
   logic dr_d0_go;
   logic dr_d0_wait;
+  logic [ENTRIES-1:0] dr_set_busy;
   logic dr_d4_valid;
   logic [IDX_W-1:0] dr_d4_idx;
   logic dr_d4_wait;
@@ -102,58 +104,60 @@ module tb_home_dir_bench #(
       .SETS(SETS),
       .WAYS(WAYS)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tt_cand_valid  (tt_cand_valid),
-      .tt_cand_idx    (tt_cand_idx),
-      .tt_cand_op     (tt_cand_op),
-      .tt_cand_src    (tt_cand_src),
-      .tt_cand_addr   (tt_cand_addr),
-      .tt_cand_blocked(tt_cand_blocked),
-      .dr_d0_go       (dr_d0_go),
-      .dr_d0_wait     (dr_d0_wait),
-      .tt_way_hold    (tt_way_hold),
-      .tt_set_all     (tt_set_all),
-      .tt_way_all     (tt_way_all),
-      .tt_free_valid  (tt_free_valid),
-      .tt_free_idx    (tt_free_idx),
-      .dr_d4_valid    (dr_d4_valid),
-      .dr_d4_idx      (dr_d4_idx),
-      .dr_d4_wait     (dr_d4_wait),
-      .dr_d4_wait_kind(dr_d4_wait_kind),
-      .dr_d4_wait_rec (dr_d4_wait_rec),
-      .dr_d4_err      (dr_d4_err),
-      .dr_d4_way      (dr_d4_way),
-      .dr_d4_hold_way (dr_d4_hold_way),
-      .dr_d4_snp      (dr_d4_snp),
-      .dr_d4_snp_data (dr_d4_snp_data),
-      .dr_d4_rd       (dr_d4_rd),
-      .dr_d4_rd_clean (dr_d4_rd_clean),
-      .dr_d4_rsp      (dr_d4_rsp),
-      .dr_d4_rsp_op   (dr_d4_rsp_op),
-      .dr_d4_wb       (dr_d4_wb),
-      .dr_d4_wb_keep  (dr_d4_wb_keep),
-      .dr_binv_valid  (dr_binv_valid),
-      .dr_binv_idx    (dr_binv_idx),
-      .dr_binv_addr   (dr_binv_addr),
-      .dr_binv_data   (dr_binv_data),
-      .dr_snp_valid   (dr_snp_valid),
-      .dr_snp_idx     (dr_snp_idx),
-      .dr_snp_op      (dr_snp_op),
-      .dr_snp_mask    (dr_snp_mask),
-      .dr_snp_addr    (dr_snp_addr),
-      .dr_sf_en       (dr_sf_en),
-      .dr_sf_we       (dr_sf_we),
-      .dr_sf_addr     (dr_sf_addr),
-      .dr_sf_wdata    (dr_sf_wdata),
-      .sf_rdata       (sf_rdata),
-      .dr_init_done   (dr_init_done),
-      .dr_retry_line  (dr_retry_line),
-      .dr_retry_res   (dr_retry_res),
-      .dr_err_valid   (dr_err_valid),
-      .dr_err_src     (dr_err_src),
-      .dr_err_op      (dr_err_op),
-      .dr_err_addr    (dr_err_addr)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tt_cand_valid   (tt_cand_valid),
+      .tt_cand_idx     (tt_cand_idx),
+      .tt_cand_op      (tt_cand_op),
+      .tt_cand_src     (tt_cand_src),
+      .tt_cand_addr    (tt_cand_addr),
+      .tt_cand_blocked (tt_cand_blocked),
+      .tt_cand_set_busy(tt_cand_set_busy),
+      .dr_d0_go        (dr_d0_go),
+      .dr_d0_wait      (dr_d0_wait),
+      .dr_set_busy     (dr_set_busy),
+      .tt_way_hold     (tt_way_hold),
+      .tt_set_all      (tt_set_all),
+      .tt_way_all      (tt_way_all),
+      .tt_free_valid   (tt_free_valid),
+      .tt_free_idx     (tt_free_idx),
+      .dr_d4_valid     (dr_d4_valid),
+      .dr_d4_idx       (dr_d4_idx),
+      .dr_d4_wait      (dr_d4_wait),
+      .dr_d4_wait_kind (dr_d4_wait_kind),
+      .dr_d4_wait_rec  (dr_d4_wait_rec),
+      .dr_d4_err       (dr_d4_err),
+      .dr_d4_way       (dr_d4_way),
+      .dr_d4_hold_way  (dr_d4_hold_way),
+      .dr_d4_snp       (dr_d4_snp),
+      .dr_d4_snp_data  (dr_d4_snp_data),
+      .dr_d4_rd        (dr_d4_rd),
+      .dr_d4_rd_clean  (dr_d4_rd_clean),
+      .dr_d4_rsp       (dr_d4_rsp),
+      .dr_d4_rsp_op    (dr_d4_rsp_op),
+      .dr_d4_wb        (dr_d4_wb),
+      .dr_d4_wb_keep   (dr_d4_wb_keep),
+      .dr_binv_valid   (dr_binv_valid),
+      .dr_binv_idx     (dr_binv_idx),
+      .dr_binv_addr    (dr_binv_addr),
+      .dr_binv_data    (dr_binv_data),
+      .dr_snp_valid    (dr_snp_valid),
+      .dr_snp_idx      (dr_snp_idx),
+      .dr_snp_op       (dr_snp_op),
+      .dr_snp_mask     (dr_snp_mask),
+      .dr_snp_addr     (dr_snp_addr),
+      .dr_sf_en        (dr_sf_en),
+      .dr_sf_we        (dr_sf_we),
+      .dr_sf_addr      (dr_sf_addr),
+      .dr_sf_wdata     (dr_sf_wdata),
+      .sf_rdata        (sf_rdata),
+      .dr_init_done    (dr_init_done),
+      .dr_retry_line   (dr_retry_line),
+      .dr_retry_res    (dr_retry_res),
+      .dr_err_valid    (dr_err_valid),
+      .dr_err_src      (dr_err_src),
+      .dr_err_op       (dr_err_op),
+      .dr_err_addr     (dr_err_addr)
   );
 
   bn_home_sf #(
@@ -167,6 +171,9 @@ module tb_home_dir_bench #(
       .dr_sf_wdata(dr_sf_wdata),
       .sf_rdata   (sf_rdata)
   );
+
+  // the table's pick of the candidate's bit
+  assign tt_cand_set_busy = dr_set_busy[tt_cand_idx];
 
   // model transaction table
   state_t entry_state[ENTRIES];
@@ -357,11 +364,11 @@ module tb_home_dir_bench #(
       tt_cand_blocked <= 1'($urandom);
     end
 
-    // entries that hold no way show random set and way fields
+    // free entries show a random set, and entries that hold no way a random way
     for (int e = 0; e < ENTRIES; e++) begin
       bit holding = (entry_state[e] == ACTIVE || entry_state[e] == ERROR) && entry_hold[e];
       tt_way_hold[e] <= holding;
-      tt_set_all[e*SET_W+:SET_W] <= holding ? SET_W'(set_of(entry_addr[e])) : SET_W'($urandom);
+      tt_set_all[e*SET_W+:SET_W] <= live(e) ? SET_W'(set_of(entry_addr[e])) : SET_W'($urandom);
       tt_way_all[e*WAY_W+:WAY_W] <= holding ? WAY_W'(entry_way[e]) : WAY_W'($urandom);
     end
 
@@ -392,11 +399,25 @@ module tb_home_dir_bench #(
     end
   endtask
 
-  // D0 decision of this cycle
+  // D0 decision of this cycle, and the sets in D1 to D4 by entry
   task automatic check_d0(output int c, output int blocker);
     bit set_busy;
     bit expect_go;
     bit expect_wait;
+    bit [ENTRIES-1:0] live_vec;
+    bit [ENTRIES-1:0] busy_vec;
+
+    for (int e = 0; e < ENTRIES; e++) begin
+      live_vec[e] = live(e);
+      busy_vec[e] = 1'b0;
+      for (int s = 1; s <= 4; s++) begin
+        if (stage_valid[s] && set_of(entry_addr[stage_idx[s]]) == set_of(entry_addr[e])) begin
+          busy_vec[e] = live(e);
+        end
+      end
+    end
+    check((dr_set_busy & live_vec) === busy_vec, $sformatf(
+          "dr_set_busy %h over live entries %h, expected %h", dr_set_busy, live_vec, busy_vec));
 
     c = candidate();
     blocker = -1;

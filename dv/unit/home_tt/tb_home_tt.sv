@@ -33,6 +33,7 @@ module tb_home_tt;
   logic iq_bad;
   logic dr_d0_go;
   logic dr_d0_wait;
+  logic [N-1:0] dr_set_busy;
   logic dr_d4_valid;
   logic [TT_IDX_W-1:0] dr_d4_idx;
   logic dr_d4_wait;
@@ -80,6 +81,7 @@ module tb_home_tt;
   wire [NODE_W-1:0] tt_cand_src;
   wire [ADDR_W-1:0] tt_cand_addr;
   wire tt_cand_blocked;
+  wire tt_cand_set_busy;
   wire [N-1:0] tt_way_hold;
   wire [N*SET_W-1:0] tt_set_all;
   wire [N*WAY_W-1:0] tt_way_all;
@@ -123,8 +125,10 @@ module tb_home_tt;
       .tt_cand_src     (tt_cand_src),
       .tt_cand_addr    (tt_cand_addr),
       .tt_cand_blocked (tt_cand_blocked),
+      .tt_cand_set_busy(tt_cand_set_busy),
       .dr_d0_go        (dr_d0_go),
       .dr_d0_wait      (dr_d0_wait),
+      .dr_set_busy     (dr_set_busy),
       .tt_way_hold     (tt_way_hold),
       .tt_set_all      (tt_set_all),
       .tt_way_all      (tt_way_all),
@@ -258,6 +262,7 @@ module tb_home_tt;
   bit [ADDR_W-1:0] line_pool[LINES];
   longint now;
   bit iq_taken;
+  bit cand_set_busy;
 
   // load profile
   int p_req;
@@ -288,6 +293,7 @@ module tb_home_tt;
   int cov_req_limit;
   int cov_err_line;
   int cov_binv_line;
+  int cov_set_busy;
   int completions;
   int max_used;
   int max_binv;
@@ -421,6 +427,8 @@ module tb_home_tt;
             $sformatf("candidate %0d fields", c));
       check(tt_cand_blocked === (b >= 0), $sformatf(
             "candidate %0d blocked %b, expected blocker %0d", c, tt_cand_blocked, b));
+      check(tt_cand_set_busy === cand_set_busy, $sformatf(
+            "candidate %0d set busy %b, expected %b", c, tt_cand_set_busy, cand_set_busy));
     end
 
     f = free_idx();
@@ -501,6 +509,7 @@ module tb_home_tt;
   task automatic idle_inputs();
     dr_d0_go = 0;
     dr_d0_wait = 0;
+    dr_set_busy = '0;
     dr_d4_valid = 0;
     dr_d4_idx = '0;
     dr_d4_wait = 0;
@@ -661,14 +670,19 @@ module tb_home_tt;
     endcase
   endtask
 
+  // Only the candidate's bit of dr_set_busy follows the lookups in flight. The others are random,
+  // so a pick of the wrong bit shows.
   task automatic drive_d0();
     int c = candidate();
-    bit set_busy = 0;
+    dr_set_busy   = N'($urandom);
+    cand_set_busy = 0;
     if (c < 0) return;
     foreach (pipe_q[k]) begin
-      if (model[pipe_q[k].idx].addr[SET_W-1:0] == model[c].addr[SET_W-1:0]) set_busy = 1;
+      if (model[pipe_q[k].idx].addr[SET_W-1:0] == model[c].addr[SET_W-1:0]) cand_set_busy = 1;
     end
-    if (set_busy || chance(p_hold)) return;
+    dr_set_busy[c] = cand_set_busy;
+    if (cand_set_busy) cov_set_busy++;
+    if (cand_set_busy || chance(p_hold)) return;
     if (blocker(c) >= 0) dr_d0_wait = 1;
     else dr_d0_go = 1;
   endtask
@@ -1127,6 +1141,7 @@ module tb_home_tt;
     check(cov_req_limit > 0, "the request limit never held a request back");
     check(cov_err_line > 0, "no request waited behind a refused one");
     check(cov_binv_line > 0, "no back-invalidation of a line with a waiting request");
+    check(cov_set_busy > 0, "no candidate held by a lookup of its set");
 
     $display("completions %0d, line waits released at once %0d, way %0d and %0d, entry %0d and %0d",
              completions, cov_line_now, cov_way_now, cov_way_gone, cov_entry_now, cov_entry_free);

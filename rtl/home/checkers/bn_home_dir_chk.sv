@@ -20,8 +20,10 @@ module bn_home_dir_chk #(
     input logic clk,
     input logic rst_n,
     input logic tt_cand_valid,
+    input logic tt_cand_set_busy,
     input logic dr_d0_go,
     input logic dr_d0_wait,
+    input logic [ENTRIES-1:0] dr_set_busy,
     input logic [ENTRIES-1:0] tt_way_hold,
     input logic [ENTRIES*SET_W-1:0] tt_set_all,
     input logic [ENTRIES*WAY_W-1:0] tt_way_all,
@@ -139,6 +141,38 @@ module bn_home_dir_chk #(
   a_d0_init :
   assert property (@(posedge clk) disable iff (!rst_n) dr_d0_go || dr_d0_wait |-> dr_init_done)
   else $error("bn_home_dir_chk: D0 decision during the init walk");
+
+  a_d0_set_free :
+  assert property (@(posedge clk) disable iff (!rst_n) dr_d0_go || dr_d0_wait |-> !tt_cand_set_busy)
+  else $error("bn_home_dir_chk: D0 decision while the candidate's set is in D1 to D4");
+
+  // entries whose set has a lookup in D1 to D4, where the set is known
+  logic [ENTRIES-1:0] set_in_pipe;
+  logic [ENTRIES-1:0] set_known;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      set_known[e] = !$isunknown(tt_set_all[e*SET_W+:SET_W]);
+      set_in_pipe[e] = (dr_d1_valid_q && set_d1 == tt_set_all[e*SET_W+:SET_W]) ||
+          (dr_d2_valid_q && set_d2 == tt_set_all[e*SET_W+:SET_W]) ||
+          (dr_d3_valid_q && set_d3 == tt_set_all[e*SET_W+:SET_W]) ||
+          (dr_d4_valid_q && set_d4 == tt_set_all[e*SET_W+:SET_W]);
+    end
+  end
+
+  a_set_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((dr_set_busy ^ set_in_pipe) & set_known) == '0)
+  else
+    $error(
+        "bn_home_dir_chk: dr_set_busy %h, expected %h",
+        $sampled(
+            dr_set_busy & set_known
+        ),
+        $sampled(
+            set_in_pipe & set_known
+        )
+    );
 
   // one lookup per set in D1 to D4
   a_one_set :
@@ -299,8 +333,10 @@ bind bn_home_dir bn_home_dir_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .tt_cand_valid(tt_cand_valid),
+    .tt_cand_set_busy(tt_cand_set_busy),
     .dr_d0_go(dr_d0_go),
     .dr_d0_wait(dr_d0_wait),
+    .dr_set_busy(dr_set_busy),
     .tt_way_hold(tt_way_hold),
     .tt_set_all(tt_set_all),
     .tt_way_all(tt_way_all),

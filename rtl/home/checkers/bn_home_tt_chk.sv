@@ -20,8 +20,10 @@ module bn_home_tt_chk #(
     input logic tt_cand_valid,
     input logic [IDX_W-1:0] tt_cand_idx,
     input logic tt_cand_blocked,
+    input logic tt_cand_set_busy,
     input logic dr_d0_go,
     input logic dr_d0_wait,
+    input logic [ENTRIES-1:0] dr_set_busy,
     input logic tt_free_valid,
     input logic dr_d4_valid,
     input logic [IDX_W-1:0] dr_d4_idx,
@@ -182,6 +184,27 @@ module bn_home_tt_chk #(
   a_d0_go_clear :
   assert property (@(posedge clk) disable iff (!rst_n) dr_d0_go |-> !tt_cand_blocked)
   else $error("bn_home_tt_chk: entry %0d looked up while its line is busy", $sampled(tt_cand_idx));
+
+  a_cand_set_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tt_cand_valid |-> tt_cand_set_busy == dr_set_busy[tt_cand_idx])
+  else
+    $error(
+        "bn_home_tt_chk: entry %0d offered with set busy %b, dr_set_busy gives %b",
+        $sampled(
+            tt_cand_idx
+        ),
+        $sampled(
+            tt_cand_set_busy
+        ),
+        $sampled(
+            dr_set_busy[tt_cand_idx]
+        )
+    );
+
+  a_d0_set_free :
+  assert property (@(posedge clk) disable iff (!rst_n) dr_d0_go || dr_d0_wait |-> !tt_cand_set_busy)
+  else $error("bn_home_tt_chk: entry %0d taken while its set is busy", $sampled(tt_cand_idx));
 
   a_d4_pipe :
   assert property (@(posedge clk) disable iff (!rst_n) dr_d4_valid |-> st_pipe[dr_d4_idx])
@@ -369,8 +392,10 @@ bind bn_home_tt bn_home_tt_chk #(
     .tt_cand_valid(tt_cand_valid),
     .tt_cand_idx(tt_cand_idx),
     .tt_cand_blocked(tt_cand_blocked),
+    .tt_cand_set_busy(tt_cand_set_busy),
     .dr_d0_go(dr_d0_go),
     .dr_d0_wait(dr_d0_wait),
+    .dr_set_busy(dr_set_busy),
     .tt_free_valid(tt_free_valid),
     .dr_d4_valid(dr_d4_valid),
     .dr_d4_idx(dr_d4_idx),

@@ -157,7 +157,7 @@ Measured on the current RTL.
 | SNP sends per transaction | one | 1.000 over 1,149 snooping transactions | `make test` (`home/snoops`) |
 | standalone and mesh system tests | all pass | 29 of 29 standalone runs, 4 of 4 mesh runs and 2 unit testbenches pass | `make test` |
 | deliberate one-line test bugs M32 to M61 | every one caught, proved equivalent or waived (at most two) | 28 caught, 2 waived (M40 and M41, reset values that no port can see, reasons in `dv/mutants/waived.txt`); all 30 run in CI | `make mutants` |
-| home node at 2.777 ns, ASAP7 slow corner | no negative slack | +121.2 ps (+44 ps by the synthesis's layout estimate), 65,163 cells with 21 macros, 21,612 µm² | `make synth-home` |
+| home node at 2.777 ns, ASAP7 slow corner | no negative slack | +177.8 ps (+87 ps by the synthesis's layout estimate), 66,356 cells with 21 macros, 21,742 µm² | `make synth-home` |
 | protocol and pipeline models | no error | both pass: messages in 1,374,983 and 611,676 states, pipeline in 369,982, 109,948 and 202,634 states; the H1 and H2 variants fail as they must | `make model` |
 
 ## Release 1.0
@@ -202,5 +202,4 @@ lint and coverage of the whole 4x4x4 mesh. Each is listed under known issues.
 | Not built yet | Layout of the full 4x4x4 mesh, and a gate-level run of a routed netlist. |
 | Two home mutants are waived | M40 and M41 change the reset value of a transaction entry's back-invalidation flag and source, which allocation overwrites before any reader looks at them, so no test can see them. They are waived, not proved equivalent: a proof would have to take the whole home node. |
 | The mesh system test needs 6 to 8 GB | `dv/run_tests.sh` gives each run of `dv/home/tests/mesh_tests.txt` three job slots. Verilator cannot build it (above 12 GB), so it gives no coverage. |
-| The home node's D0 loop has a thin margin | The worst path of `make synth-home` runs from the transaction table's oldest-entry pick through the candidate's address mux and the directory's set check back into the table's entry states (+121.2 ps, +44 ps by the layout estimate). |
 | The home node is not yet closed | It has no coverage run, no formal proof, no layout, no equivalence check and no gate-level run. |
