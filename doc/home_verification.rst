@@ -85,12 +85,16 @@ Standalone tests
      - 24 requests in progress with more arriving, and every cache at ``MAX_OUT`` while the home's
        sends are stalled: REQ receive stays ready and every request completes
    * - ``victim_line``
-     - a request for the victim line, or its owner's WRITE_BACK, around the evicting lookup
+     - a request for the victim line, its owner's WRITE_BACK, or a sharer's CLEAN_UNIQUE, around
+       the evicting lookup
    * - ``wake``
      - a completion swept over the cycles around the decision of a waiting request, for a line wait,
        a way wait and an entry wait
    * - ``errors``
      - one error of each kind, the log read back and cleared
+   * - ``err_meet``
+     - a REQ error and an RSP error released around each other, and an ERR_STATUS clear around a
+       new error of the same kind; the log is read back only where the order is not free
    * - ``registers``
      - every register and every ``pslverr`` case
    * - ``reset_mid``, ``reset_stale``
@@ -134,6 +138,80 @@ never exceed 24, an ack count never passes zero and a transaction completes only
 the intake queue never takes a request while full, one lookup per set in D1 to D4 and no RAM read in
 a cycle with a write, every handshake holds its fields until the transfer, and every taken response
 and snoop is sent once in order.
+
+Coverage
+--------
+
+``make coverage`` builds ``tb_home`` under Verilator with line, branch and cover point counting
+beside the NoC's testbenches, runs ``dv/coverage/home_tests.txt`` (the runs of ``make test`` without
+``gate_mix``) and merges the data with that of the ``home_tt`` and ``home_dir`` unit testbenches.
+The home node is reported apart from the NoC, and its part holds the points of ``rtl/home`` and of
+its cover module ``dv/coverage/bn_home_cov.sv``. The run fails if a run fails, if the line or branch
+total of either part is below 90%, or if any cover point of the home is unreached. The bound
+checkers count no lines or branches (``dv/coverage/coverage.vlt``), and ``rtl/home`` has no
+``coverage_off`` exclusion.
+
+Every task of ``tb_home`` and its tests carries ``/*verilator no_inline_task*/``. Without it
+Verilator inlines all tests into one coroutine, whose C++ took 24 minutes to compile at -O0.
+
+The cover points of ``bn_home_cov`` are bound into ``bn_home``, and those of the bound checkers in
+``rtl/home/checkers`` count toward the home as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - cover points
+   * - action table
+     - every row at the lookup in D4, each request type against I, ``S{v}`` and ``X{o}``, a snoop
+       with and without other holders, ``X{r}`` for each read type, and each case of WRITE_BACK
+       and EVICT (24 points)
+   * - requests that meet
+     - a snoop that names a cache whose WRITE_BACK, EVICT or CLEAN_UNIQUE of the line waits for
+       its lookup, the same from a back-invalidation for WRITE_BACK and CLEAN_UNIQUE, a line wait
+       behind a back-invalidation, and a snoop or back-invalidation of a line that reaches its
+       last grantee
+   * - errors
+     - each of the eight kinds, two errors logged in one cycle, and an ERR_STATUS clear that meets
+       a new error of its bit
+   * - back-invalidation
+     - clean and dirty victims, and an owner's ack with and without data
+   * - capacity
+     - a set with every way held, all reserved back-invalidation entries in use, no free entry,
+       32 entries in use, the request limit of 24 entries, the intake queue full and REQ receive
+       refused
+   * - waits
+     - a line wait, a way wait and an entry wait, each with and without its release in the
+       decision cycle
+   * - other
+     - a memory read response refused for the line buffer, a snoop of 62 targets, a counter clear,
+       ``pslverr``
+
+Two cases are driven for coverage. ``err_meet`` releases a REQ error and an RSP error
+around each other, and an ERR_STATUS clear around a new error of its bit. Because an error may be
+logged up to 8 cycles after its cause, it reads the log back only when the two events are further
+apart than that. ``victim_line`` also sends a sharer's CLEAN_UNIQUE around the miss that chooses its
+line as victim.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - lines
+     - branches
+     - cover points
+   * - home node
+     - 99.6% (237 of 238)
+     - 99.8% (401 of 402)
+     - 66 of 66
+   * - NoC
+     - 98.9% (3098 of 3133)
+     - 99.9% (4273 of 4276)
+     - 51 of 51
+
+Two points stay unreached. A counter saturates only after 2\ :sup:`32` events, and the implicit
+else of ``if (run)`` in ``bn_home_regs`` cannot be taken because ``run`` comes from a twin of the
+flop that releases the reset.
 
 Mutants
 -------

@@ -7,3 +7,4 @@ coverage_off -file "*dv/*"
 // the bound checkers are testbench code whose failure actions run only when an assertion fails,
 // and their cover points still count
 coverage_off -file "*rtl/checkers/*"
+coverage_off -file "*rtl/home/checkers/*"

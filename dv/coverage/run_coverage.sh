@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # usage: dv/coverage/run_coverage.sh OUT_DIR
-# JOBS sets the compile and run parallelism, TOP_LIST replaces dv/tests/top_tests.txt and
-# COVERAGE_OPT sets the C++ optimization of the per-cycle code.
+# JOBS sets the compile and run parallelism, TOP_LIST replaces dv/tests/top_tests.txt, HOME_LIST
+# replaces dv/coverage/home_tests.txt and COVERAGE_OPT sets the C++ optimization of the per-cycle
+# code.
 set -uo pipefail
 
 out_dir=$1
@@ -11,10 +12,11 @@ run_timeout_s=${TEST_TIMEOUT:-900}
 build_timeout_s=${BUILD_TIMEOUT:-3600}
 unit_seed=${UNIT_SEED:-1}
 top_list=${TOP_LIST:-dv/tests/top_tests.txt}
+home_list=${HOME_LIST:-dv/coverage/home_tests.txt}
 minimum=${COVERAGE_MIN:-90}
 
 mkdir -p "$out_dir/build" "$out_dir/logs" "$out_dir/data"
-rm -rf "$out_dir"/data/*.dat "$out_dir/runs.txt" "$out_dir/report.txt" "$out_dir/annotated"
+rm -rf "$out_dir"/data/*.dat "$out_dir/runs.txt" "$out_dir"/report*.txt "$out_dir/annotated"
 runs_file=$out_dir/runs.txt
 touch "$runs_file"
 
@@ -29,6 +31,14 @@ verilator_options=(
   dv/coverage/coverage.vlt
 )
 top_sources=(-f rtl/bn_noc.f -f rtl/checkers.f -f dv/coverage/cover.f -f dv/tb/tb.f)
+
+# The home testbench keeps its tasks out of line (no_inline_task), which Verilator refuses (IMPURE)
+# for tasks that touch module variables, because it does not schedule those accesses. The waiver is
+# safe because the tasks run only in initial processes that wait on clock edges.
+home_sources=(
+  -Wno-IMPURE -f rtl/home/home.f -f rtl/home/home_checkers.f -f dv/ram/ram_models.f
+  -f dv/coverage/cover.f -f dv/home/tb/tb.f
+)
 
 record() {
   echo "$1 $2 $3" >> "$runs_file"
@@ -113,6 +123,22 @@ else
   done < "$top_list"
 fi
 
+# home runs, one build
+home_names=()
+home_tests=()
+home_plusargs=()
+if [[ ! -f "$home_list" ]]; then
+  echo "error: $home_list is missing" >&2
+  record "$home_list" FAIL 0
+else
+  while read -r name seed extra; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    home_tests+=("$name")
+    home_names+=("home/$name/$seed")
+    home_plusargs+=("+TEST=$name +SEED=$seed +verilator+seed+$seed $extra")
+  done < "$home_list"
+fi
+
 # wait for a free job slot
 slot() {
   while (($(jobs -rp | wc -l) >= jobs_max)); do
@@ -132,6 +158,12 @@ for variant in "${!variant_options[@]}"; do
   fi
 done
 mesh_builds=()
+home_build=()
+if ((${#home_names[@]} > 0)); then
+  slot
+  build home tb_home "$jobs_max" "${home_sources[@]}" &
+  home_build=($!)
+fi
 for variant in $(printf '%s\n' "${variants[@]}" | sort); do
   slot
   # shellcheck disable=SC2086
@@ -148,12 +180,20 @@ for file_list in dv/unit/*/tb_*.f; do
     run "unit/$unit/${top#tb_}" "" "$out_dir/build/unit_$top/$top" "+verilator+seed+$unit_seed"
   } &
 done
-wait "${mesh_builds[@]}"
+# a build that slot() has already reaped needs no wait
+((${#mesh_builds[@]} > 0)) && wait "${mesh_builds[@]}" 2> /dev/null
 for index in "${!top_names[@]}"; do
   slot
   # shellcheck disable=SC2086
   run "${top_names[$index]}" "${top_tests[$index]}" "$out_dir/build/${top_variants[$index]}/tb_top" \
     ${top_plusargs[$index]} &
+done
+((${#home_build[@]} > 0)) && wait "${home_build[@]}" 2> /dev/null
+for index in "${!home_names[@]}"; do
+  slot
+  # shellcheck disable=SC2086
+  run "${home_names[$index]}" "${home_tests[$index]}" "$out_dir/build/home/tb_home" \
+    ${home_plusargs[$index]} &
 done
 wait
 
@@ -178,16 +218,31 @@ verilator_coverage --report summary,hier "$merged" > "$out_dir/report.txt" 2>&1 
 verilator_coverage --annotate "$out_dir/annotated" --annotate-all --annotate-min 1 "$merged" \
   > "$out_dir/logs/annotate.log" 2>&1 || status=1
 
-# line and branch totals of rtl/, where coverage.vlt and the RTL's own pragmas set the scope
-for kind in line branch; do
-  percent=$(sed -n -E "s/^ +$kind +: +([0-9.]+)% .*/\1/p" "$out_dir/report.txt" | head -1)
-  if [[ -z "$percent" ]]; then
-    echo "error: no $kind total in $out_dir/report.txt" >&2
+# The home node is reported apart from the NoC: its points are those whose source is under
+# rtl/home or is its cover module, picked from the merged data by their file key.
+home_key=$'\x01f\x02[^\x01]*(rtl/home/|dv/coverage/bn_home_cov\\.sv)'
+{
+  head -1 "$merged"
+  grep -a -E -e "$home_key" "$merged"
+} > "$out_dir/home.dat"
+grep -a -v -E -e "$home_key" "$merged" > "$out_dir/noc.dat"
+for part in noc home; do
+  verilator_coverage --report summary "$out_dir/$part.dat" > "$out_dir/report_$part.txt" 2>&1 ||
     status=1
-  elif ! awk -v value="$percent" -v minimum="$minimum" 'BEGIN { exit !(value >= minimum) }'; then
-    echo "error: $kind coverage $percent% is below $minimum%" >&2
-    status=1
-  fi
+done
+
+# line and branch totals, where coverage.vlt and the RTL's own pragmas set the scope
+for part in noc home; do
+  for kind in line branch; do
+    percent=$(sed -n -E "s/^ +$kind +: +([0-9.]+)% .*/\1/p" "$out_dir/report_$part.txt" | head -1)
+    if [[ -z "$percent" ]]; then
+      echo "error: no $part $kind total in $out_dir/report_$part.txt" >&2
+      status=1
+    elif ! awk -v value="$percent" -v minimum="$minimum" 'BEGIN { exit !(value >= minimum) }'; then
+      echo "error: $part $kind coverage $percent% is below $minimum%" >&2
+      status=1
+    fi
+  done
 done
 
 # cover points of the plan: an annotated line starting with % has no reached point, one without
@@ -195,7 +250,7 @@ done
 {
   echo
   echo "Cover points"
-  for source in dv/coverage/*_cov.sv rtl/checkers/*.sv; do
+  for source in dv/coverage/*_cov.sv rtl/checkers/*.sv rtl/home/checkers/*.sv; do
     annotated=$out_dir/annotated/$(basename "$source")
     grep -q 'cover property' "$source" || continue
     if [[ ! -f "$annotated" ]]; then
@@ -230,7 +285,18 @@ if ((total == 0)) || grep -q '^missing ' "$out_dir/cover_points.txt"; then
   status=1
 fi
 echo "$reached of $total cover points reached" | tee -a "$out_dir/report.txt"
-sed -n '/^Coverage Summary/,/^ *user/p' "$out_dir/report.txt"
+
+# every cover point of the home must be reached
+home_unreached=$(grep -c -E '^unreached +(dv/coverage/bn_home_cov|rtl/home/)' \
+  "$out_dir/cover_points.txt")
+if ((home_unreached > 0)); then
+  echo "error: $home_unreached cover points of the home node are unreached" >&2
+  status=1
+fi
+for part in noc home; do
+  echo "$part:"
+  grep -E '^ +(line|branch|user) ' "$out_dir/report_$part.txt"
+done | tee -a "$out_dir/report.txt"
 grep '^unreached ' "$out_dir/cover_points.txt"
 
 echo "report in $out_dir/report.txt, annotated sources in $out_dir/annotated, $((SECONDS - start)) s"

@@ -411,13 +411,16 @@ module tb_home #(
     if (rst_n && release_edges == 1)->started;
   end
 
+  // Tasks carry no_inline_task for Verilator, which would otherwise inline every test into one
+  // coroutine too large for the C++ compiler to build in usable time and memory.
+
   // timing helpers
-  task automatic wait_cycles(int count);
+  task automatic wait_cycles(int count);  /*verilator no_inline_task*/
     repeat (count) @(posedge clk);
   endtask
 
   // returns just after E2, so the caller acts in the first cycle of operation
-  task automatic wait_start();
+  task automatic wait_start();  /*verilator no_inline_task*/
     @(started);
   endtask
 
@@ -426,7 +429,7 @@ module tb_home #(
     return net.idle() && mem.idle() && !model.busy();
   endfunction
 
-  task automatic wait_quiet(int budget, string what);
+  task automatic wait_quiet(int budget, string what);  /*verilator no_inline_task*/
     int waited = 0;
     int calm = 0;
     while (calm < 12 && waited < budget) begin
@@ -468,20 +471,22 @@ module tb_home #(
   endfunction
 
   // registers, pslverr expected as the model predicts it; read data is checked by the model
-  task automatic reg_read(input bit [11:0] addr, output bit [31:0] data);
+  task automatic reg_read(input bit [11:0] addr,
+                          output bit [31:0] data);  /*verilator no_inline_task*/
     apb.apb_read(addr, data, model.expect_pslverr(1'b0, addr, '0));
   endtask
 
-  task automatic reg_write(input bit [11:0] addr, input bit [31:0] data);
+  task automatic reg_write(input bit [11:0] addr,
+                           input bit [31:0] data);  /*verilator no_inline_task*/
     apb.apb_write(addr, data, model.expect_pslverr(1'b1, addr, data));
   endtask
 
-  task automatic read_counters();
+  task automatic read_counters();  /*verilator no_inline_task*/
     bit [31:0] value;
     for (int k = 0; k < NUM_COUNTERS; k++) reg_read(REG_CNT + 12'(4 * k), value);
   endtask
 
-  task automatic read_error_log();
+  task automatic read_error_log();  /*verilator no_inline_task*/
     bit [31:0] value;
     reg_read(REG_ERR_STATUS, value);
     reg_read(REG_ERR_INFO, value);
@@ -489,12 +494,13 @@ module tb_home #(
     reg_read(REG_ERR_ADDR_HI, value);
   endtask
 
-  task automatic clear_errors();
+  task automatic clear_errors();  /*verilator no_inline_task*/
     reg_write(REG_ERR_STATUS, 32'hff);
   endtask
 
   // a request under the cache rules, answered before the task returns
-  task automatic serve(int node, int op, bit [39:0] addr, string what, int budget = 4000);
+  task automatic serve(int node, int op, bit [39:0] addr, string what,
+                       int budget = 4000);  /*verilator no_inline_task*/
     int waited = 0;
     if (!caches[node].request(op, addr)) begin
       fail($sformatf("%s: cache %0d may not send %s for 0x%010h", what, node, req_name(op), addr));
@@ -515,7 +521,7 @@ module tb_home #(
     return size == 0 ? -1 : int'(caches[node].rsp_log[size-1].tag[7:5]);
   endfunction
 
-  task automatic expect_response(int node, int op, string what);
+  task automatic expect_response(int node, int op, string what);  /*verilator no_inline_task*/
     int seen = last_response(node);
     if (seen != op) begin
       fail($sformatf(
@@ -535,7 +541,7 @@ module tb_home #(
   endtask
 
   // every cache gives up what it holds
-  task automatic flush_caches(int budget, string what);
+  task automatic flush_caches(int budget, string what);  /*verilator no_inline_task*/
     int waited = 0;
     bit holding = 1'b1;
     foreach (caches[n]) if (caches[n] != null) caches[n].flushing = 1'b1;
@@ -553,7 +559,7 @@ module tb_home #(
   // After a flush the directory must hold nothing: one RD_UNIQUE per line, and the model
   // rejects any snoop other than a back-invalidation. Stale holders are otherwise only seen by
   // a later snoop.
-  task automatic probe_directory(string what);
+  task automatic probe_directory(string what);  /*verilator no_inline_task*/
     bit [39:0] lines[$];
     int node = 0;
     foreach (truth.value[addr]) lines.push_back(addr);
@@ -594,7 +600,7 @@ module tb_home #(
   endfunction
 
   // counters, error log and status, each read checked by the model
-  task automatic check_registers_idle();
+  task automatic check_registers_idle();  /*verilator no_inline_task*/
     bit [31:0] value;
     wait_cycles(LOG_DELAY + 4);
     read_counters();
@@ -602,7 +608,7 @@ module tb_home #(
     reg_read(REG_STATUS, value);
   endtask
 
-  task automatic expect_no_errors(string what);
+  task automatic expect_no_errors(string what);  /*verilator no_inline_task*/
     check_value({what, ": errors the model predicts"}, model.err_status, 0);
   endtask
 
@@ -617,7 +623,7 @@ module tb_home #(
   endfunction
 
   // reset of the home, its caches, the network and the memory, asserted and released between edges
-  task automatic reset_all(int cycles);
+  task automatic reset_all(int cycles);  /*verilator no_inline_task*/
     @(posedge clk);
     #(CLOCK_HIGH / 3);
     rst_n = 1'b0;
@@ -643,24 +649,25 @@ module tb_home #(
   `include "home_capacity.svh"
   `include "home_review.svh"
   `include "home_model_cases.svh"
+  `include "home_err_meet.svh"
   `include "home_measure.svh"
   `include "home_gate_mix.svh"
 
-  task automatic summary();
+  task automatic summary();  /*verilator no_inline_task*/
     longint failed = checks_failed + bn_tb_pkg::errors;
     $display("%s: %0d cycles, %0d cache stores, %0d memory reads, %0d memory writes", test_name,
              cycle_count, truth.store_count, memories[HOME].reads, memories[HOME].writes);
     $display("%0d passed, %0d failed", checks_passed, failed);
   endtask
 
-  task automatic watchdog();
+  task automatic watchdog();  /*verilator no_inline_task*/
     checks_failed++;
     summary();
     $display("TEST %s FAILED", test_name);
     $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, cycle_budget);
   endtask
 
-  task automatic finish_test();
+  task automatic finish_test();  /*verilator no_inline_task*/
     wait_cycles(SETTLE_CYCLES);
     check_value("cycles with a home port rule broken", rules_broken, 0);
     summary();
@@ -707,6 +714,7 @@ module tb_home #(
       "random": test_random();
       "all_sharers": test_all_sharers();
       "errors": test_errors();
+      "err_meet": test_err_meet();
       "reset_mid": test_reset_mid();
       "registers": test_registers();
       "actions": test_actions();

@@ -14,7 +14,8 @@ endfunction
 
 // the request of the row, then what the home did for it
 task automatic action_row(string row, int node, int op, bit [39:0] addr, bit raw, int snoop_op,
-                          bit [63:0] snoop_mask, int response, int reads, int writes);
+                          bit [63:0] snoop_mask, int response, int reads,
+                          int writes);  /*verilator no_inline_task*/
   longint since = port_edge;
   $display("row: %s", row);
   if (raw) complete_raw_request(node, op, addr, row);
@@ -29,7 +30,7 @@ task automatic action_row(string row, int node, int op, bit [39:0] addr, bit raw
   end
 endtask
 
-task automatic test_actions();
+task automatic test_actions();  /*verilator no_inline_task*/
   bit [39:0] addr;
   bit [511:0] stored;
   int r;

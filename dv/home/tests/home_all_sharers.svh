@@ -1,5 +1,6 @@
 // every cache but one shares the line, so one snoop must reach 62 caches
-task automatic share_everywhere(bit [39:0] addr, int except, string what);
+task automatic share_everywhere(bit [39:0] addr, int except,
+                                string what);  /*verilator no_inline_task*/
   int first = -1;
   for (int n = 0; n < 64; n++) begin
     if (caches[n] == null || n == except) continue;
@@ -22,7 +23,7 @@ task automatic share_everywhere(bit [39:0] addr, int except, string what);
 endtask
 
 task automatic check_one_snoop(int requester, bit [39:0] addr, int snoops_before, int targets,
-                               string what);
+                               string what);  /*verilator no_inline_task*/
   bit [31:0] value;
   int index = -1;
   int copies = 0;
@@ -56,7 +57,7 @@ task automatic check_one_snoop(int requester, bit [39:0] addr, int snoops_before
   check_value({what, ": snoops at the requester"}, copies, 0);
 endtask
 
-task automatic test_all_sharers();
+task automatic test_all_sharers();  /*verilator no_inline_task*/
   bit [39:0] line_a = system.line_addr(40'h5a5 << 3, 77);
   bit [39:0] line_b = system.line_addr(40'h3c3 << 3, 78);
   int writer = 20;

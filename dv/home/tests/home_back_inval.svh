@@ -2,7 +2,8 @@
 
 // a miss of the set, its victim as the shadow predicts it, and the victim's snoop
 task automatic miss_with_victim(int node, bit [39:0] addr, bit [39:0] busy[$], bit [63:0] holders,
-                                output bit [39:0] victim, input string what);
+                                output bit [39:0] victim,
+                                input string what);  /*verilator no_inline_task*/
   longint since = port_edge;
   victim = shadow_allocate(addr, busy);
   if (busy.size() == 0) complete_request(node, RD_SHARED, addr, what);
@@ -20,7 +21,7 @@ task automatic miss_with_victim(int node, bit [39:0] addr, bit [39:0] busy[$], b
   end
 endtask
 
-task automatic test_back_inval();
+task automatic test_back_inval();  /*verilator no_inline_task*/
   bit [39:0] lines[$];
   bit [39:0] busy[$];
   bit [39:0] victim;

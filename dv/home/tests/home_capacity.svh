@@ -13,7 +13,7 @@ function automatic void take_from(ref int pool[$], input int count, ref int node
   repeat (count) nodes.push_back(pool.pop_front());
 endfunction
 
-task automatic wait_granted(int nodes[$], int budget, string what);
+task automatic wait_granted(int nodes[$], int budget, string what);  /*verilator no_inline_task*/
   int waited = 0;
   bit busy = 1'b1;
   while (busy && waited < budget) begin
@@ -38,7 +38,7 @@ endfunction
 // Every way of one set held by a transaction whose COMP_ACK is held: a further miss sends
 // nothing until one of them completes, then back-invalidates that holder's line.
 task automatic hold_every_way(int set, ref int holders[$], ref bit [39:0] lines[$],
-                              input string what);
+                              input string what);  /*verilator no_inline_task*/
   lines.delete();
   foreach (holders[i]) begin
     lines.push_back(fresh_line(set));
@@ -49,12 +49,12 @@ task automatic hold_every_way(int set, ref int holders[$], ref bit [39:0] lines[
   wait_cycles(20);
 endtask
 
-task automatic release_holder(int node);
+task automatic release_holder(int node);  /*verilator no_inline_task*/
   caches[node].hold_comp = 1'b0;
   caches[node].release_comp();
 endtask
 
-task automatic test_ways_held();
+task automatic test_ways_held();  /*verilator no_inline_task*/
   int pool[$];
   int holders[$];
   int waiting[$];
@@ -138,7 +138,8 @@ endtask
 // all 32 entries; a miss that needs a back-invalidation waits for an entry.
 task automatic fill_entries(int binvs, ref int owners[$], ref int holders[$],
                             ref bit [39:0] held_lines[$], ref int last_set,
-                            input bit hold_in_network, input string what);
+                            input bit hold_in_network,
+                            input string what);  /*verilator no_inline_task*/
   int pool[$];
   int triggers[$];
   bit [39:0] lines[$];
@@ -178,7 +179,7 @@ task automatic fill_entries(int binvs, ref int owners[$], ref int holders[$],
   wait_cycles(20);
 endtask
 
-task automatic test_binv_entries();
+task automatic test_binv_entries();  /*verilator no_inline_task*/
   int binvs = BINV_ENTRIES;
   int owners[$];
   int holders[$];
@@ -230,7 +231,7 @@ task automatic test_binv_entries();
 endtask
 
 // 24 requests held open; more wait in the intake queue while REQ receive stays ready
-task automatic test_table_full();
+task automatic test_table_full();  /*verilator no_inline_task*/
   int pool[$];
   int holders[$];
   int others[$];
@@ -283,7 +284,7 @@ endtask
 
 // Every cache at MAX_OUT while the home cannot send: REQ receive stays ready. Requests beyond
 // MAX_OUT then fill the intake queue to 64 * MAX_OUT, and only then is a REQ refused.
-task automatic test_intake_full();
+task automatic test_intake_full();  /*verilator no_inline_task*/
   int pool[$];
   int count = 0;
   int extra = 3;

@@ -201,12 +201,13 @@ function automatic bit [39:0] fresh_line(int set);
   return system.line_addr(40'(4096 + serial_next) << 3, set % SETS);
 endfunction
 
-task automatic between_edges();
+task automatic between_edges();  /*verilator no_inline_task*/
   @(posedge clk);
   #(0.2ns);
 endtask
 
-task automatic wait_until_idle(int node, bit [39:0] addr, int budget, string what);
+task automatic wait_until_idle(int node, bit [39:0] addr, int budget,
+                               string what);  /*verilator no_inline_task*/
   for (int waited = 0; waited < budget; waited++) begin
     if (!caches[node].outstanding.exists(addr)) break;
     @(posedge clk);
@@ -216,7 +217,7 @@ task automatic wait_until_idle(int node, bit [39:0] addr, int budget, string wha
 endtask
 
 // reset of the home and its whole environment, then the init walk
-task automatic fresh_start(string what);
+task automatic fresh_start(string what);  /*verilator no_inline_task*/
   reset_all(8);
   wait_start();
   wait_cycles(SETS + LOG_DELAY + 4);
@@ -246,27 +247,30 @@ function automatic void quiet_environment();
 endfunction
 
 // a test starts once the init walk is over, so that STATUS and timing are those of operation
-task automatic start_directed(longint budget);
+task automatic start_directed(longint budget);  /*verilator no_inline_task*/
   cycle_budget = budget;
   quiet_environment();
   wait_cycles(SETS + LOG_DELAY + 4);
 endtask
 
 // A request under the cache rules, answered, and its transaction complete at the home.
-task automatic complete_request(int node, int op, bit [39:0] addr, string what);
+task automatic complete_request(int node, int op, bit [39:0] addr,
+                                string what);  /*verilator no_inline_task*/
   serve(node, op, addr, what);
   wait_quiet(4000, what);
 endtask
 
 // the same for a request that the cache BFM would not send by itself
-task automatic complete_raw_request(int node, int op, bit [39:0] addr, string what);
+task automatic complete_raw_request(int node, int op, bit [39:0] addr,
+                                    string what);  /*verilator no_inline_task*/
   caches[node].raw_request(op, addr, HOME);
   wait_until_idle(node, addr, 4000, what);
   wait_quiet(4000, what);
 endtask
 
 // every node in the list holds the line in S (first one reads, the rest share)
-task automatic make_shared(int nodes[$], bit [39:0] addr, string what);
+task automatic make_shared(int nodes[$], bit [39:0] addr,
+                           string what);  /*verilator no_inline_task*/
   foreach (nodes[i]) complete_request(nodes[i], RD_SHARED, addr, what);
   foreach (nodes[i]) begin
     if (nodes.size() > 1) begin
@@ -277,34 +281,37 @@ task automatic make_shared(int nodes[$], bit [39:0] addr, string what);
 endtask
 
 // S with exactly one holder: two share, the second evicts
-task automatic make_single_sharer(int node, int helper, bit [39:0] addr, string what);
+task automatic make_single_sharer(int node, int helper, bit [39:0] addr,
+                                  string what);  /*verilator no_inline_task*/
   complete_request(node, RD_SHARED, addr, what);
   complete_request(helper, RD_SHARED, addr, what);
   complete_request(helper, EVICT, addr, what);
 endtask
 
-task automatic make_owner(int node, bit [39:0] addr, bit dirty, string what);
+task automatic make_owner(int node, bit [39:0] addr, bit dirty,
+                          string what);  /*verilator no_inline_task*/
   complete_request(node, RD_UNIQUE, addr, what);
   if (dirty) check(caches[node].store(addr), $sformatf("%s: store by cache %0d", what, node));
 endtask
 
-task automatic read_counter(int k, output bit [31:0] value);
+task automatic read_counter(int k, output bit [31:0] value);  /*verilator no_inline_task*/
   wait_cycles(LOG_DELAY + 4);
   reg_read(REG_CNT + 12'(4 * k), value);
 endtask
 
-task automatic expect_counter(int k, longint expected, string what);
+task automatic expect_counter(int k, longint expected, string what);  /*verilator no_inline_task*/
   bit [31:0] value;
   read_counter(k, value);
   check_value(what, value, expected);
 endtask
 
-task automatic read_status(output bit [31:0] value);
+task automatic read_status(output bit [31:0] value);  /*verilator no_inline_task*/
   wait_cycles(LOG_DELAY + 4);
   reg_read(REG_STATUS, value);
 endtask
 
-task automatic expect_status(int entries, int binv_entries, int intake, string what);
+task automatic expect_status(int entries, int binv_entries, int intake,
+                             string what);  /*verilator no_inline_task*/
   bit [31:0] value;
   read_status(value);
   check_value({what, ": STATUS entries in use"}, value[13:8], entries);
@@ -319,7 +326,8 @@ endtask
 localparam int PROBE_A = 61;
 localparam int PROBE_B = 62;
 
-task automatic probe_state(bit [39:0] addr, int kind, bit [63:0] holders, string what);
+task automatic probe_state(bit [39:0] addr, int kind, bit [63:0] holders,
+                           string what);  /*verilator no_inline_task*/
   longint since = port_edge;
   bit [63:0] after_share;
   string name = {what, ", later RD_SHARED"};
@@ -401,7 +409,8 @@ endfunction
 
 // lines of one set, filled in order so that line i takes way i
 task automatic fill_set_in_order(ref bit [39:0] lines[$], input int set, input int owners[$],
-                                 input bit dirty_first, input string what);
+                                 input bit dirty_first,
+                                 input string what);  /*verilator no_inline_task*/
   bit [39:0] busy[$];
   lines.delete();
   for (int way = 0; way < WAYS; way++) begin
@@ -413,7 +422,8 @@ endtask
 
 // Read requests of several caches at once, line i from node i modulo the number of nodes, each
 // node keeping MAX_OUT outstanding, until every line is granted. Ways are taken in any order.
-task automatic fill_lines(int nodes[$], ref bit [39:0] lines[$], input int op, input string what);
+task automatic fill_lines(int nodes[$], ref bit [39:0] lines[$], input int op,
+                          input string what);  /*verilator no_inline_task*/
   int cursor[$];
   int waited = 0;
   bit busy = 1'b1;
@@ -438,7 +448,8 @@ task automatic fill_lines(int nodes[$], ref bit [39:0] lines[$], input int op, i
   wait_quiet(20000, what);
 endtask
 
-task automatic wait_until_any_snoop(int node, int budget, string what);
+task automatic wait_until_any_snoop(int node, int budget,
+                                    string what);  /*verilator no_inline_task*/
   int waited = 0;
   while (caches[node].snp_log.size() == 0 && waited < budget) begin
     @(posedge clk);
@@ -449,7 +460,7 @@ task automatic wait_until_any_snoop(int node, int budget, string what);
 endtask
 
 // end of a directed test: the caches give up everything and the home is left empty
-task automatic finish_directed(string what, bit probe = 1'b1);
+task automatic finish_directed(string what, bit probe = 1'b1);  /*verilator no_inline_task*/
   foreach (caches[n]) begin
     if (caches[n] == null) continue;
     caches[n].hold_acks = 1'b0;
@@ -492,7 +503,8 @@ function automatic longint rsp_in_edge(int node, int op, bit [39:0] addr, longin
 endfunction
 
 // waits until no request for the line is outstanding and the model has nothing open on it
-task automatic wait_line_done(bit [39:0] addr, int budget, string what);
+task automatic wait_line_done(bit [39:0] addr, int budget,
+                              string what);  /*verilator no_inline_task*/
   int waited = 0;
   bit busy = 1'b1;
   bn_home_line line = model.line_of(addr);
@@ -506,16 +518,17 @@ task automatic wait_line_done(bit [39:0] addr, int budget, string what);
   check(!busy, $sformatf("%s: 0x%010h still busy after %0d cycles", what, addr, budget));
 endtask
 
-task automatic hold_requests(int node);
+task automatic hold_requests(int node);  /*verilator no_inline_task*/
   net_ctl.hold(CLS_REQ, node, HOME);
 endtask
 
-task automatic release_requests(int node);
+task automatic release_requests(int node);  /*verilator no_inline_task*/
   net_ctl.release_pair(CLS_REQ, node, HOME);
 endtask
 
 // waits until the model has no transaction open and no request waiting on the line
-task automatic wait_model_free(bit [39:0] addr, int budget, string what);
+task automatic wait_model_free(bit [39:0] addr, int budget,
+                               string what);  /*verilator no_inline_task*/
   int waited = 0;
   bn_home_line line = model.line_of(addr);
   while ((line.cur >= 0 || line.pending.size() != 0) && waited < budget) begin
@@ -560,7 +573,8 @@ function automatic void expect_count(string what, port_kind_t kind, bit [39:0] a
   check_value(what, count_port(kind, addr, since), expected);
 endfunction
 
-task automatic wait_port(port_kind_t kind, bit [39:0] addr, longint since, int count, int budget);
+task automatic wait_port(port_kind_t kind, bit [39:0] addr, longint since, int count,
+                         int budget);  /*verilator no_inline_task*/
   for (int waited = 0; waited < budget; waited++) begin
     if (count_port(kind, addr, since) >= count) break;
     @(posedge clk);

@@ -1,5 +1,6 @@
 // one error of each kind, each read back from the log and cleared
-task automatic expect_error_log(int kind, int src, int op, bit [39:0] addr, string what);
+task automatic expect_error_log(int kind, int src, int op, bit [39:0] addr,
+                                string what);  /*verilator no_inline_task*/
   bit [31:0] value;
   wait_quiet(3000, what);
   wait_cycles(LOG_DELAY + 4);
@@ -36,7 +37,8 @@ function automatic int grant_index(int node, bit [39:0] addr);
   return 0;
 endfunction
 
-task automatic wait_until_snooped(int node, bit [39:0] addr, int budget);
+task automatic wait_until_snooped(int node, bit [39:0] addr,
+                                  int budget);  /*verilator no_inline_task*/
   int waited = 0;
   bit seen = 1'b0;
   while (!seen && waited < budget) begin
@@ -47,7 +49,8 @@ task automatic wait_until_snooped(int node, bit [39:0] addr, int budget);
   check(seen, $sformatf("cache %0d: no snoop of 0x%010h in %0d cycles", node, addr, budget));
 endtask
 
-task automatic wait_until_granted(int node, bit [39:0] addr, int budget);
+task automatic wait_until_granted(int node, bit [39:0] addr,
+                                  int budget);  /*verilator no_inline_task*/
   int waited = 0;
   while (caches[node].outstanding.exists(
       addr
@@ -59,7 +62,7 @@ task automatic wait_until_granted(int node, bit [39:0] addr, int budget);
         "cache %0d: no answer for 0x%010h in %0d cycles", node, addr, budget));
 endtask
 
-task automatic test_errors();
+task automatic test_errors();  /*verilator no_inline_task*/
   bit [39:0] lines[$];
   bit [39:0] wrong;
   int index;

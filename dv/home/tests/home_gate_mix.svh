@@ -1,5 +1,5 @@
 // each request type, one back-invalidation and one error, short enough for a netlist run
-task automatic test_gate_mix();
+task automatic test_gate_mix();  /*verilator no_inline_task*/
   bit [39:0] addr;
   bit [39:0] lines[$];
   bit [39:0] busy[$];

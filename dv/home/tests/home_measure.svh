@@ -19,7 +19,7 @@ function automatic void check_figure(string name, real value, real limit, bit at
 endfunction
 
 // zero-load latencies, the worst of several lines
-task automatic test_latency();
+task automatic test_latency();  /*verilator no_inline_task*/
   int read_latency = 0;
   int data_latency = 0;
   int snoop_latency = 0;
@@ -90,7 +90,7 @@ endfunction
 
 // 24 requests for lines of different sets, arriving one per cycle; the memory reads that the
 // lookups issue show the lookup rate
-task automatic test_lookup_rate();
+task automatic test_lookup_rate();  /*verilator no_inline_task*/
   int nodes[$];
   bit [39:0] lines[$];
   port_event_t reads[$];
@@ -127,7 +127,7 @@ endtask
 
 // RD_SHARED misses to distinct lines from 30 caches, each keeping MAX_OUT outstanding, with a
 // send side of one flit per cycle and a memory that answers after 40 cycles
-task automatic test_stream();
+task automatic test_stream();  /*verilator no_inline_task*/
   string filter = "free";
   int streamers[$];
   bit [39:0] pending[int][$];
@@ -229,7 +229,7 @@ task automatic test_stream();
 endtask
 
 // one SNP send per snooping transaction under random traffic
-task automatic test_snoops();
+task automatic test_snoops();  /*verilator no_inline_task*/
   bit [39:0] pool[$];
   port_event_t sent[$];
   longint targets = 0;

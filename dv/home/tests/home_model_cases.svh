@@ -4,7 +4,7 @@
 // First the line is the way at the victim pointer while its DATA_E is held in the network, so
 // the miss must take the next way. Then every way's grant is held, and the miss waits and only
 // takes the line once its COMP_ACK is in.
-task automatic test_cex_comp_ack();
+task automatic test_cex_comp_ack();  /*verilator no_inline_task*/
   bit [39:0] lines[$];
   bit [39:0] busy[$];
   bit [39:0] victim;
@@ -77,7 +77,7 @@ task automatic test_cex_comp_ack();
 endtask
 
 // The owner's WB_DATA must reach memory before a later read of the line is served.
-task automatic test_cex_wb_data();
+task automatic test_cex_wb_data();  /*verilator no_inline_task*/
   bit [39:0] addr;
   bit [511:0] stored;
   int owner = 5;

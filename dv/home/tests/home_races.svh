@@ -1,7 +1,7 @@
 // the cases of the requests-that-meet table, each forced with holds in the network or the caches
 
 // a snoop takes the data of a WRITE_BACK that waits for its lookup
-task automatic race_write_back(bit share, string what);
+task automatic race_write_back(bit share, string what);  /*verilator no_inline_task*/
   bit [39:0] addr = fresh_line(3 + 5 * row_count++);
   int owner = take_node();
   int reader = take_node();
@@ -40,7 +40,7 @@ task automatic race_write_back(bit share, string what);
 endtask
 
 // a snoop reaches a cache whose EVICT waits for its lookup
-task automatic race_evict(int variant, string what);
+task automatic race_evict(int variant, string what);  /*verilator no_inline_task*/
   bit [39:0] addr = fresh_line(3 + 5 * row_count++);
   int holder = take_node();
   int other = take_node();
@@ -73,7 +73,7 @@ task automatic race_evict(int variant, string what);
 endtask
 
 // the second of two upgrades finds its copy gone and is served as RD_UNIQUE
-task automatic race_clean_unique(string what);
+task automatic race_clean_unique(string what);  /*verilator no_inline_task*/
   bit [39:0] addr = fresh_line(3 + 5 * row_count++);
   int loser = take_node();
   int winner = take_node();
@@ -107,7 +107,7 @@ task automatic race_clean_unique(string what);
 endtask
 
 // a grant whose delivery or COMP_ACK is late: the next request's snoop waits for the COMP_ACK
-task automatic race_grant_snoop(bit hold_in_network, string what);
+task automatic race_grant_snoop(bit hold_in_network, string what);  /*verilator no_inline_task*/
   bit [39:0] addr = fresh_line(3 + 5 * row_count++);
   int first = take_node();
   int second = take_node();
@@ -149,7 +149,7 @@ task automatic race_grant_snoop(bit hold_in_network, string what);
 endtask
 
 // requests of several caches for one line, served in the order of acceptance
-task automatic race_same_line(int ops[$], string what);
+task automatic race_same_line(int ops[$], string what);  /*verilator no_inline_task*/
   bit [39:0] addr = fresh_line(3 + 5 * row_count++);
   int nodes[$];
   longint since = port_edge;
@@ -168,7 +168,7 @@ task automatic race_same_line(int ops[$], string what);
 endtask
 
 // the SNP_INV of a back-invalidation takes the copy of a held CLEAN_UNIQUE
-task automatic race_clean_unique_victim(string what);
+task automatic race_clean_unique_victim(string what);  /*verilator no_inline_task*/
   bit [39:0] lines[$];
   bit [39:0] busy[$];
   bit [39:0] victim;
@@ -220,7 +220,7 @@ task automatic race_clean_unique_victim(string what);
 endtask
 
 // a request for a line that is being back-invalidated waits, then misses and reads memory
-task automatic race_line_in_back_invalidation(string what);
+task automatic race_line_in_back_invalidation(string what);  /*verilator no_inline_task*/
   bit [39:0] lines[$];
   bit [39:0] busy[$];
   bit [39:0] victim;
@@ -274,7 +274,7 @@ task automatic race_line_in_back_invalidation(string what);
 endtask
 
 // a WRITE_BACK whose line becomes the victim before its lookup
-task automatic race_write_back_victim(string what);
+task automatic race_write_back_victim(string what);  /*verilator no_inline_task*/
   bit [39:0] lines[$];
   bit [39:0] busy[$];
   bit [39:0] miss;
@@ -318,7 +318,7 @@ endtask
 
 // A WRITE_BACK looked up first leaves its way invalid at the lookup, so a miss of the set that
 // comes while the WB_DATA is held takes that way without a back-invalidation.
-task automatic race_write_back_first(string what);
+task automatic race_write_back_first(string what);  /*verilator no_inline_task*/
   bit [39:0] lines[$];
   bit [39:0] miss;
   int set = 130;
@@ -345,7 +345,7 @@ task automatic race_write_back_first(string what);
   expect_counter(CNT_BACK_INVALS, 0, {what, ": BACK_INVALS"});
 endtask
 
-task automatic test_races();
+task automatic test_races();  /*verilator no_inline_task*/
   start_directed(150000);
 
   race_write_back(1'b0, "WRITE_BACK against SNP_INV");

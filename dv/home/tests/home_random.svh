@@ -1,5 +1,6 @@
 // random requests from many caches over a small pool of lines
-task automatic start_traffic(ref bit [39:0] pool[$], input int caches_used, input bit loaded);
+task automatic start_traffic(ref bit [39:0] pool[$], input int caches_used,
+                             input bit loaded);  /*verilator no_inline_task*/
   int think_max = 12;
   int used = 0;
   void'($value$plusargs("THINK_MAX=%d", think_max));
@@ -17,7 +18,7 @@ task automatic start_traffic(ref bit [39:0] pool[$], input int caches_used, inpu
   end
 endtask
 
-task automatic stop_traffic();
+task automatic stop_traffic();  /*verilator no_inline_task*/
   foreach (caches[n]) if (caches[n] != null) caches[n].random_on = 1'b0;
 endtask
 
@@ -34,7 +35,7 @@ function automatic void random_environment();
 endfunction
 
 // status and counters read under traffic; the model checks what is settled
-task automatic poll_registers(int cycles);
+task automatic poll_registers(int cycles);  /*verilator no_inline_task*/
   bit [31:0] value;
   int waited = 0;
   while (waited < cycles) begin
@@ -45,7 +46,7 @@ task automatic poll_registers(int cycles);
   end
 endtask
 
-task automatic test_random();
+task automatic test_random();  /*verilator no_inline_task*/
   bit [39:0] pool[$];
   int lines = 16;
   int sets_used = 4;

@@ -12,14 +12,15 @@ bit [11:0] register_map[] = '{
 
 bit [11:0] far_addresses[] = '{12'h100, 12'h200, 12'h400, 12'h800, 12'h840, 12'hc00};
 
-task automatic read_all_registers();
+task automatic read_all_registers();  /*verilator no_inline_task*/
   bit [31:0] value;
   foreach (register_map[i]) if (register_map[i] != REG_CNT_CTRL) reg_read(register_map[i], value);
   read_counters();
 endtask
 
 
-task automatic expect_refused(bit write, bit [11:0] addr, bit [31:0] data, string what);
+task automatic expect_refused(bit write, bit [11:0] addr, bit [31:0] data,
+                              string what);  /*verilator no_inline_task*/
   bit [31:0] value;
   bit error;
   if (write) apb.apb_write_response(addr, data, error);
@@ -27,7 +28,7 @@ task automatic expect_refused(bit write, bit [11:0] addr, bit [31:0] data, strin
   if (write) check(error, $sformatf("%s: write 0x%08h to 0x%03h not refused", what, data, addr));
 endtask
 
-task automatic test_registers();
+task automatic test_registers();  /*verilator no_inline_task*/
   bit [31:0] value;
   bit [31:0] counters[NUM_COUNTERS];
   bit [39:0] line = system.line_addr(40'h77 << 3, 5);

@@ -1,5 +1,5 @@
 // reset under traffic, a request offered in the first cycle after the release, then traffic again
-task automatic test_reset_mid();
+task automatic test_reset_mid();  /*verilator no_inline_task*/
   bit [39:0] pool[$];
   bit [39:0] first_line;
   hmsg_t first;

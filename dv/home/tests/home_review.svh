@@ -4,7 +4,7 @@
 // Releases two held network pairs so that the second reaches the home offset cycles after
 // the first (before it when offset is negative).
 task automatic release_apart(int first_class, int first_node, int second_class, int second_node,
-                             int offset);
+                             int offset);  /*verilator no_inline_task*/
   between_edges();
   if (offset < 0) net_ctl.release_pair(second_class, second_node, HOME);
   else net_ctl.release_pair(first_class, first_node, HOME);
@@ -31,7 +31,7 @@ endfunction
 
 // A miss of a full set whose victim is line 0 (dirty, way 0), and a request for line 0 or its
 // owner's WRITE_BACK arriving around the miss. Either order is legal; the data must survive.
-task automatic victim_line_case(bit write_back, int offset);
+task automatic victim_line_case(bit write_back, int offset);  /*verilator no_inline_task*/
   bit [39:0] lines[$];
   bit [39:0] miss;
   bit [511:0] stored;
@@ -99,21 +99,64 @@ task automatic victim_line_case(bit write_back, int offset);
   model.check_idle(what);
 endtask
 
-task automatic test_victim_line();
+// The same miss, with line 0 shared and a CLEAN_UNIQUE of one sharer arriving around it. Looked
+// up first it gets GRANT_E, looked up after the victim choice it has lost its copy and gets DATA_E.
+task automatic victim_clean_unique_case(int offset);  /*verilator no_inline_task*/
+  bit [39:0] lines[$];
+  bit [39:0] miss;
+  bit [511:0] stored;
+  int set = 99;
+  int owner = 2;
+  int others = 3;
+  int missing = 4;
+  int sharer = 5;
+  string what = $sformatf("victim_line CLEAN_UNIQUE, offset %0d", offset);
+  string outcome;
+  longint since;
+  int got;
+
+  fresh_start(what);
+  fill_set_in_order(lines, set, '{owner, others}, 1'b0, what);
+  complete_request(sharer, RD_SHARED, lines[0], what);
+  stored = truth.last_value(lines[0]);
+
+  since  = port_edge;
+  miss   = fresh_line(set);
+  hold_requests(missing);
+  hold_requests(sharer);
+  check(caches[missing].request(RD_SHARED, miss), {what, ": miss"});
+  check(caches[sharer].request(CLEAN_UNIQUE, lines[0]), {what, ": CLEAN_UNIQUE of line 0"});
+  wait_cycles(10);
+  release_apart(CLS_REQ, missing, CLS_REQ, sharer, offset);
+  wait_quiet(6000, what);
+  expect_response(missing, DATA_E, {what, ": miss"});
+
+  got = last_response(sharer);
+  check(got == GRANT_E || got == DATA_E, $sformatf(
+        "%s: CLEAN_UNIQUE answered %s", what, got < 0 ? "nothing" : rsp_name(got)));
+  check(caches[sharer].data[lines[0]] == stored, {what, ": the sharer holds the data of line 0"});
+  check(memories[HOME].read(lines[0]) == stored, {what, ": memory holds line 0"});
+  outcome = got == GRANT_E ? "looked up first" : "lost its copy to the back-invalidation";
+  $display("victim_line: CLEAN_UNIQUE offset %0d, %s", offset, outcome);
+  model.check_idle(what);
+endtask
+
+task automatic test_victim_line();  /*verilator no_inline_task*/
   int low;
   int high;
   offset_window(low, high, -3, 12);
-  cycle_budget = 2000 * (high - low + 1) * 2 + 40000;
+  cycle_budget = 2000 * (high - low + 1) * 3 + 40000;
   quiet_environment();
   for (int offset = low; offset <= high; offset++) begin
     if (run_case("request")) victim_line_case(1'b0, offset);
     if (run_case("write_back")) victim_line_case(1'b1, offset);
+    if (run_case("clean_unique")) victim_clean_unique_case(offset);
   end
   finish_directed("victim_line");
 endtask
 
 // a transaction completes around the decision of a request that waits on its line
-task automatic wake_line_case(int offset);
+task automatic wake_line_case(int offset);  /*verilator no_inline_task*/
   bit [39:0] addr;
   int first = 2;
   int second = 3;
@@ -140,7 +183,7 @@ task automatic wake_line_case(int offset);
 endtask
 
 // every way held, the way at the victim pointer completes around the decision of a miss
-task automatic wake_way_case(int offset);
+task automatic wake_way_case(int offset);  /*verilator no_inline_task*/
   int pool[$];
   int holders[$];
   bit [39:0] lines[$];
@@ -180,7 +223,7 @@ task automatic wake_way_case(int offset);
 endtask
 
 // every entry in use, one held request completes around the decision of a miss
-task automatic wake_entry_case(int offset);
+task automatic wake_entry_case(int offset);  /*verilator no_inline_task*/
   int owners[$];
   int holders[$];
   bit [39:0] held_lines[$];
@@ -219,7 +262,7 @@ function automatic void report_wake_gap(string what, longint since, bit [39:0] w
            complete_edge - request_edge);
 endfunction
 
-task automatic test_wake();
+task automatic test_wake();  /*verilator no_inline_task*/
   int low;
   int high;
   offset_window(low, high, -4, 16);
@@ -235,7 +278,7 @@ endtask
 
 // Stale RSPs after a reset: one offered in the first cycle after E2, one during the init walk and
 // one after it. Each is logged as RSP_IDLE, the first one is recorded, and nothing else changes.
-task automatic test_reset_stale();
+task automatic test_reset_stale();  /*verilator no_inline_task*/
   bit [39:0] lines[$];
   bit [31:0] value;
   hmsg_t first;

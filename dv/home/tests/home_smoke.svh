@@ -1,12 +1,14 @@
 // each request type on idle lines, one transaction at a time
-task automatic smoke_step(int node, int op, bit [39:0] addr, int response, string what);
+task automatic smoke_step(int node, int op, bit [39:0] addr, int response,
+                          string what);  /*verilator no_inline_task*/
   serve(node, op, addr, what);
   expect_response(node, response, what);
   wait_quiet(2000, what);
 endtask
 
 // waits until the cache has its answer and the home has completed the transaction
-task automatic wait_line_free(int node, bit [39:0] addr, int budget, string what);
+task automatic wait_line_free(int node, bit [39:0] addr, int budget,
+                              string what);  /*verilator no_inline_task*/
   int waited = 0;
   bn_home_line line = model.line_of(addr);
   while ((!caches[node].idle() || line.cur >= 0 || line.pending.size() != 0) && waited < budget) begin
@@ -18,7 +20,7 @@ task automatic wait_line_free(int node, bit [39:0] addr, int budget, string what
         "%s: not complete after %0d cycles", what, budget));
 endtask
 
-task automatic test_smoke();
+task automatic test_smoke();  /*verilator no_inline_task*/
   bit [39:0] lines [$];
   bit [31:0] value;
   bit [31:0] retries;
