@@ -684,8 +684,9 @@ is complete at the memory before the line is free, so a later read of the line s
 
 A request that fails the REQ_OPCODE or REQ_SLICE check is not looked up. It takes no part in the
 order of its line, and its ERR is sent in any order against other responses, possibly during the
-init walk after reset. A request refused with REQ_OWNER is looked up in its line's order and keeps
-the line busy until its ERR is sent, but it holds no way.
+init walk after reset. A request refused with REQ_OWNER is looked up in its line's order, and it
+keeps the line busy and holds its way until its ERR is sent, so the line is not chosen as a victim
+in that time.
 
 Allocation and back-invalidation
 --------------------------------

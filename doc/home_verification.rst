@@ -216,6 +216,8 @@ flop that releases the reset.
 Mutants
 -------
 
-Thirty one-line faults (M32 to M61 of ``dv/mutants/mutants.tsv``) were drawn across the home's units
+Thirty one-line faults (M32 to M62 of ``dv/mutants/mutants.tsv``) were drawn across the home's units
 with ``dv/mutants/draw.sh``, half of them in control logic, and are run by ``make mutants`` against
-the test in their row. They are deliberate test bugs, each applied to a copy of the tree.
+the test in their row. They are deliberate test bugs, each applied to a copy of the tree. M47 left
+the table when its line, the way hold of D4, was rewritten so that a request refused with REQ_OWNER
+holds its way, and M62 was drawn in the directory pipeline in its place.

@@ -159,7 +159,8 @@ module bn_home_dir_action (
   // write and way hold
   assign dr_d4_act_write = dr_d4_leave | (dr_d4_read & ~dr_d4_act_err & (dr_d4_hit | dr_d4_alloc));
 
-  assign dr_d4_act_hold = ~dr_d4_act_err &
-      ((dr_d4_hit & dr_d4_new_valid) | (dr_d4_read & dr_d4_alloc));
+  // A refused owner's request holds its way as well, because the line stays busy until the ERR is
+  // sent and must not be chosen as a victim in that time.
+  assign dr_d4_act_hold = (dr_d4_hit & dr_d4_new_valid) | (dr_d4_read & dr_d4_alloc);
 
 endmodule

@@ -151,6 +151,7 @@ package tb_home_dir_pkg;
       if (is_read(op)) begin
         if (found.excl && found.vec[src]) begin
           result.err = 1'b1;
+          result.hold = 1'b1;
           result.write_may = 1'b0;
           result.row = op == RD_SHARED ? ROW_ERR_RS : op == RD_UNIQUE ? ROW_ERR_RU : ROW_ERR_CU;
           return result;
