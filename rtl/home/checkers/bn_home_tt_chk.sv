@@ -2,6 +2,7 @@ module bn_home_tt_chk #(
     parameter int ENTRIES = 32,
     parameter int IDX_W = 5,
     parameter int ADDR_W = 40,
+    parameter int SET_W = 8,
     parameter int ACK_W = 7,
     parameter int WAIT_W = 2,
     parameter int EV_W = 2,
@@ -57,6 +58,7 @@ module bn_home_tt_chk #(
     input logic [ENTRIES-1:0] tt_need_wr,
     input logic [ENTRIES-1:0] tt_way_hold,
     input logic [ENTRIES*ADDR_W-1:0] tt_addr_all,
+    input logic [ENTRIES*SET_W-1:0] tt_set_all,
     input logic [ENTRIES-1:0] st_free,
     input logic [ENTRIES-1:0] st_new,
     input logic [ENTRIES-1:0] st_wait,
@@ -66,6 +68,7 @@ module bn_home_tt_chk #(
     input logic [ENTRIES-1:0] st_error,
     input logic [ENTRIES-1:0] st_binv,
     input logic [ENTRIES-1:0] st_done,
+    input logic [ENTRIES-1:0] st_hold_release,
     input logic [ENTRIES*WAIT_W-1:0] st_wait_kind,
     input logic [ENTRIES*IDX_W-1:0] st_wait_rec,
     input logic [ENTRIES*ACK_W-1:0] st_acks,
@@ -339,6 +342,28 @@ module bn_home_tt_chk #(
         st_wait[entry] && st_wait_kind[entry*WAIT_W+:WAIT_W] == WAIT_ENTRY |-> !tt_free_valid)
     else $error("bn_home_tt_chk: entry %0d waits for an entry while one is free", entry);
 
+    // wake-up in the cycle after the release: the record freed, any entry freed for an entry
+    // wait, and any way of the set freed for a way wait
+    logic [ENTRIES-1:0] set_release;
+    logic released;
+
+    always_comb begin
+      for (int other = 0; other < ENTRIES; other++) begin
+        set_release[other] = st_hold_release[other] &&
+            tt_set_all[other*SET_W+:SET_W] == tt_set_all[entry*SET_W+:SET_W];
+      end
+      case (st_wait_kind[entry*WAIT_W+:WAIT_W])
+        WAIT_ENTRY: released = |st_done;
+        WAIT_WAY: released = st_done[st_wait_rec[entry*IDX_W+:IDX_W]] || |set_release;
+        default: released = st_done[st_wait_rec[entry*IDX_W+:IDX_W]];
+      endcase
+    end
+
+    a_wake :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        st_wait[entry] && released |=> !st_wait[entry])
+    else $error("bn_home_tt_chk: entry %0d still waits a cycle after its release", entry);
+
     // candidates are offered within a bound of pipeline takes
     int passed_over;
 
@@ -375,6 +400,7 @@ bind bn_home_tt bn_home_tt_chk #(
     .ENTRIES    (TT_ENTRIES),
     .IDX_W      (TT_IDX_W),
     .ADDR_W     (ADDR_W),
+    .SET_W      (SET_W),
     .ACK_W      (ACK_W),
     .WAIT_W     (WAIT_W),
     .EV_W       (RI_EV_W),
@@ -429,6 +455,7 @@ bind bn_home_tt bn_home_tt_chk #(
     .tt_need_wr(tt_need_wr),
     .tt_way_hold(tt_way_hold),
     .tt_addr_all(tt_addr_all),
+    .tt_set_all(tt_set_all),
     .st_free(tt_free_vec),
     .st_new(tt_new_vec),
     .st_wait(tt_wait_vec),
@@ -438,6 +465,7 @@ bind bn_home_tt bn_home_tt_chk #(
     .st_error(tt_error_vec),
     .st_binv(tt_binv_vec),
     .st_done(tt_done_vec),
+    .st_hold_release(tt_hold_release_vec),
     .st_wait_kind(tt_wait_kind_all),
     .st_wait_rec(tt_wait_rec_all),
     .st_acks(tt_acks_all),

@@ -7,3 +7,4 @@ rtl/home/checkers/bn_home_snoop_chk.sv
 rtl/home/checkers/bn_home_rsp_in_chk.sv
 rtl/home/checkers/bn_home_dir_chk.sv
 rtl/home/checkers/bn_home_tt_chk.sv
+rtl/home/checkers/bn_home_chk.sv
