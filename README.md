@@ -156,7 +156,7 @@ Measured on the current RTL.
 | streaming with a full filter | reported | 0.167, one back-invalidation per grant | `make test` (`home/stream.3`) |
 | SNP sends per transaction | one | 1.000 over 1,149 snooping transactions | `make test` (`home/snoops`) |
 | standalone and mesh system tests | all pass | 29 of 29 standalone runs, 4 of 4 mesh runs and 2 unit testbenches pass | `make test` |
-| deliberate one-line test bugs M32 to M61 | every one caught, proved equivalent or waived (at most two) | 28 caught, 2 waived (M40 and M41, reset values that no port can see, reasons in `dv/mutants/waived.txt`); all 30 run in CI | `make mutants` |
+| deliberate one-line test bugs M32 to M62 (M47 left the table with its line) | every one caught, proved equivalent or waived (at most two) | 28 caught, 2 waived (M40 and M41, reset values that no port can see, reasons in `dv/mutants/waived.txt`); all 30 run in CI | `make mutants` |
 | home node at 2.777 ns, ASAP7 slow corner | no negative slack | +177.8 ps (+87 ps by the synthesis's layout estimate), 66,356 cells with 21 macros, 21,742 µm² | `make synth-home` |
 | protocol and pipeline models | no error | both pass: messages in 1,374,983 and 611,676 states, pipeline in 369,982, 109,948 and 202,634 states; the H1 and H2 variants fail as they must | `make model` |
 
