@@ -79,6 +79,10 @@ Standalone tests
    * - ``ways_held``
      - every way of a set held by an open transaction: a further miss sends nothing and proceeds
        when any holder completes
+   * - ``owner_victim``
+     - an owner's read of its own line refused with REQ_OWNER while RSP send is stalled, and a miss
+       in its set: the miss passes the refused line's way, waits while every other way is held too,
+       and back-invalidates the refused line only after the ERR is sent
    * - ``binv_entries``
      - back-invalidations with slow owners use up the reserved entries, and a miss waits for one
    * - ``table_full``, ``intake_full``
@@ -114,7 +118,8 @@ Mesh system test
 slice bits (SLICE.MASK 3, SLICE.ID 0 to 3), each with its own memory model and reference model, and
 cache models on the other 60 nodes. A scoreboard on the mesh checks that every send reaches its
 receivers exactly once, with REQ and RSP in order per source and destination. Every check of the
-standalone bench applies.
+standalone bench applies. Both benches place the homes, their memory models and monitors, and the
+cache models through one module, ``bn_home_agents``.
 
 .. list-table::
    :header-rows: 1

@@ -52,7 +52,8 @@ module tb_home_mesh;
   logic [31:0] home_prdata;
   logic home_pready;
   logic home_pslverr;
-  logic [31:0] slice_prdata[HOMES];
+  logic [HOMES-1:0] slice_psel;
+  logic [HOMES*32-1:0] slice_prdata;
   logic [HOMES-1:0] slice_pready;
   logic [HOMES-1:0] slice_pslverr;
   int home_select = 0;
@@ -103,7 +104,7 @@ module tb_home_mesh;
   string test_name = "mesh_modes";
   int seed = 1;
   bn_home_ref models[HOMES];
-  longint rules_broken[HOMES];
+  logic [HOMES*64-1:0] rules_broken;
   bit [HOMES-1:0] memory_idle;
 
   bn_noc #(
@@ -185,236 +186,74 @@ module tb_home_mesh;
       .pslverr(home_pslverr)
   );
 
-  assign home_prdata  = slice_prdata[home_select];
+  // home select and memory state per slice
+  for (genvar h = 0; h < HOMES; h++) begin : slice
+    assign slice_psel[h] = home_psel && home_select == h;
+
+    always @(posedge clk) memory_idle[h] <= agents.home[h].mem.idle();
+  end
+
+  assign home_prdata  = slice_prdata[home_select*32+:32];
   assign home_pready  = slice_pready[home_select];
   assign home_pslverr = slice_pslverr[home_select];
 
-  // homes, each with its memory, its port monitor and its model
-  for (genvar h = 0; h < HOMES; h++) begin : slice
-    localparam int NODE = HOME_NODES[h];
-
-    logic psel_home;
-    logic mem_rd_req_valid;
-    logic mem_rd_req_ready;
-    logic [39:0] mem_rd_req_addr;
-    logic [4:0] mem_rd_req_id;
-    logic mem_rd_rsp_valid;
-    logic mem_rd_rsp_ready;
-    logic [4:0] mem_rd_rsp_id;
-    logic [511:0] mem_rd_rsp_data;
-    logic mem_wr_req_valid;
-    logic mem_wr_req_ready;
-    logic [39:0] mem_wr_req_addr;
-    logic [4:0] mem_wr_req_id;
-    logic [511:0] mem_wr_req_data;
-    logic mem_wr_rsp_valid;
-    logic mem_wr_rsp_ready;
-    logic [4:0] mem_wr_rsp_id;
-
-    assign psel_home = home_psel && home_select == h;
-
-    bn_home #(
-        .SETS(SETS),
-        .WAYS(WAYS),
-        .MAX_OUT(MAX_OUT)
-    ) home (
-        .clk(clk),
-        .rst_n(rst_n),
-        .psel(psel_home),
-        .penable(home_penable),
-        .pwrite(home_pwrite),
-        .paddr(home_paddr),
-        .pwdata(home_pwdata),
-        .prdata(slice_prdata[h]),
-        .pready(slice_pready[h]),
-        .pslverr(slice_pslverr[h]),
-        .req_rx_valid(req_rx_valid[NODE]),
-        .req_rx_ready(req_rx_ready[NODE]),
-        .req_rx_src(req_rx_src[NODE*6+:6]),
-        .req_rx_tag(req_rx_tag[NODE*8+:8]),
-        .req_rx_addr(req_rx_addr[NODE*40+:40]),
-        .snp_tx_valid(snp_tx_valid[NODE]),
-        .snp_tx_ready(snp_tx_ready[NODE]),
-        .snp_tx_mask(snp_tx_mask[NODE*64+:64]),
-        .snp_tx_tag(snp_tx_tag[NODE*8+:8]),
-        .snp_tx_addr(snp_tx_addr[NODE*40+:40]),
-        .rsp_tx_valid(rsp_tx_valid[NODE]),
-        .rsp_tx_ready(rsp_tx_ready[NODE]),
-        .rsp_tx_dst(rsp_tx_dst[NODE*6+:6]),
-        .rsp_tx_tag(rsp_tx_tag[NODE*8+:8]),
-        .rsp_tx_addr(rsp_tx_addr[NODE*40+:40]),
-        .rsp_tx_line(rsp_tx_line[NODE]),
-        .rsp_tx_data(rsp_tx_data[NODE*512+:512]),
-        .rsp_rx_valid(rsp_rx_valid[NODE]),
-        .rsp_rx_ready(rsp_rx_ready[NODE]),
-        .rsp_rx_src(rsp_rx_src[NODE*6+:6]),
-        .rsp_rx_tag(rsp_rx_tag[NODE*8+:8]),
-        .rsp_rx_addr(rsp_rx_addr[NODE*40+:40]),
-        .rsp_rx_line(rsp_rx_line[NODE]),
-        .rsp_rx_data(rsp_rx_data[NODE*512+:512]),
-        .mem_rd_req_valid(mem_rd_req_valid),
-        .mem_rd_req_ready(mem_rd_req_ready),
-        .mem_rd_req_addr(mem_rd_req_addr),
-        .mem_rd_req_id(mem_rd_req_id),
-        .mem_rd_rsp_valid(mem_rd_rsp_valid),
-        .mem_rd_rsp_ready(mem_rd_rsp_ready),
-        .mem_rd_rsp_id(mem_rd_rsp_id),
-        .mem_rd_rsp_data(mem_rd_rsp_data),
-        .mem_wr_req_valid(mem_wr_req_valid),
-        .mem_wr_req_ready(mem_wr_req_ready),
-        .mem_wr_req_addr(mem_wr_req_addr),
-        .mem_wr_req_id(mem_wr_req_id),
-        .mem_wr_req_data(mem_wr_req_data),
-        .mem_wr_rsp_valid(mem_wr_rsp_valid),
-        .mem_wr_rsp_ready(mem_wr_rsp_ready),
-        .mem_wr_rsp_id(mem_wr_rsp_id)
-    );
-
-    bn_home_mem_bfm mem (
-        .home(NODE),
-        .clk(clk),
-        .rst_n(rst_n),
-        .mem_rd_req_valid(mem_rd_req_valid),
-        .mem_rd_req_ready(mem_rd_req_ready),
-        .mem_rd_req_addr(mem_rd_req_addr),
-        .mem_rd_req_id(mem_rd_req_id),
-        .mem_rd_rsp_valid(mem_rd_rsp_valid),
-        .mem_rd_rsp_ready(mem_rd_rsp_ready),
-        .mem_rd_rsp_id(mem_rd_rsp_id),
-        .mem_rd_rsp_data(mem_rd_rsp_data),
-        .mem_wr_req_valid(mem_wr_req_valid),
-        .mem_wr_req_ready(mem_wr_req_ready),
-        .mem_wr_req_addr(mem_wr_req_addr),
-        .mem_wr_req_id(mem_wr_req_id),
-        .mem_wr_req_data(mem_wr_req_data),
-        .mem_wr_rsp_valid(mem_wr_rsp_valid),
-        .mem_wr_rsp_ready(mem_wr_rsp_ready),
-        .mem_wr_rsp_id(mem_wr_rsp_id)
-    );
-
-    bn_home_monitor monitor (
-        .home(NODE),
-        .model(models[h]),
-        .clk(clk),
-        .rst_n(rst_n),
-        .psel(psel_home),
-        .penable(home_penable),
-        .pwrite(home_pwrite),
-        .paddr(home_paddr),
-        .pwdata(home_pwdata),
-        .prdata(slice_prdata[h]),
-        .pready(slice_pready[h]),
-        .pslverr(slice_pslverr[h]),
-        .req_rx_valid(req_rx_valid[NODE]),
-        .req_rx_ready(req_rx_ready[NODE]),
-        .req_rx_src(req_rx_src[NODE*6+:6]),
-        .req_rx_tag(req_rx_tag[NODE*8+:8]),
-        .req_rx_addr(req_rx_addr[NODE*40+:40]),
-        .snp_tx_valid(snp_tx_valid[NODE]),
-        .snp_tx_ready(snp_tx_ready[NODE]),
-        .snp_tx_mask(snp_tx_mask[NODE*64+:64]),
-        .snp_tx_tag(snp_tx_tag[NODE*8+:8]),
-        .snp_tx_addr(snp_tx_addr[NODE*40+:40]),
-        .rsp_tx_valid(rsp_tx_valid[NODE]),
-        .rsp_tx_ready(rsp_tx_ready[NODE]),
-        .rsp_tx_dst(rsp_tx_dst[NODE*6+:6]),
-        .rsp_tx_tag(rsp_tx_tag[NODE*8+:8]),
-        .rsp_tx_addr(rsp_tx_addr[NODE*40+:40]),
-        .rsp_tx_line(rsp_tx_line[NODE]),
-        .rsp_tx_data(rsp_tx_data[NODE*512+:512]),
-        .rsp_rx_valid(rsp_rx_valid[NODE]),
-        .rsp_rx_ready(rsp_rx_ready[NODE]),
-        .rsp_rx_src(rsp_rx_src[NODE*6+:6]),
-        .rsp_rx_tag(rsp_rx_tag[NODE*8+:8]),
-        .rsp_rx_addr(rsp_rx_addr[NODE*40+:40]),
-        .rsp_rx_line(rsp_rx_line[NODE]),
-        .rsp_rx_data(rsp_rx_data[NODE*512+:512]),
-        .mem_rd_req_valid(mem_rd_req_valid),
-        .mem_rd_req_ready(mem_rd_req_ready),
-        .mem_rd_req_addr(mem_rd_req_addr),
-        .mem_rd_req_id(mem_rd_req_id),
-        .mem_rd_rsp_valid(mem_rd_rsp_valid),
-        .mem_rd_rsp_ready(mem_rd_rsp_ready),
-        .mem_rd_rsp_id(mem_rd_rsp_id),
-        .mem_rd_rsp_data(mem_rd_rsp_data),
-        .mem_wr_req_valid(mem_wr_req_valid),
-        .mem_wr_req_ready(mem_wr_req_ready),
-        .mem_wr_req_addr(mem_wr_req_addr),
-        .mem_wr_req_id(mem_wr_req_id),
-        .mem_wr_req_data(mem_wr_req_data),
-        .mem_wr_rsp_valid(mem_wr_rsp_valid),
-        .mem_wr_rsp_ready(mem_wr_rsp_ready),
-        .mem_wr_rsp_id(mem_wr_rsp_id),
-        .release_edge(),
-        .rules_broken(rules_broken[h])
-    );
-
-    always @(posedge clk) memory_idle[h] <= mem.idle();
-  end
-
-  // nodes: the home's unused lanes tied off, a cache everywhere else
-  for (genvar n = 0; n < NODES; n++) begin : node
-    if (HOME_MASK[n]) begin : home_lanes
-      assign req_tx_valid[n] = 1'b0;
-      assign req_tx_dst[n*6+:6] = '0;
-      assign req_tx_tag[n*8+:8] = '0;
-      assign req_tx_addr[n*40+:40] = '0;
-      assign snp_rx_ready[n] = 1'b1;
-    end else begin : cache
-      bn_home_cache_bfm bfm (
-          .node(n),
-          .clk(clk),
-          .rst_n(rst_n),
-          .req_tx_valid(req_tx_valid[n]),
-          .req_tx_ready(req_tx_ready[n]),
-          .req_tx_dst(req_tx_dst[n*6+:6]),
-          .req_tx_tag(req_tx_tag[n*8+:8]),
-          .req_tx_addr(req_tx_addr[n*40+:40]),
-          .snp_rx_valid(snp_rx_valid[n]),
-          .snp_rx_ready(snp_rx_ready[n]),
-          .snp_rx_src(snp_rx_src[n*6+:6]),
-          .snp_rx_tag(snp_rx_tag[n*8+:8]),
-          .snp_rx_addr(snp_rx_addr[n*40+:40]),
-          .rsp_tx_valid(rsp_tx_valid[n]),
-          .rsp_tx_ready(rsp_tx_ready[n]),
-          .rsp_tx_dst(rsp_tx_dst[n*6+:6]),
-          .rsp_tx_tag(rsp_tx_tag[n*8+:8]),
-          .rsp_tx_addr(rsp_tx_addr[n*40+:40]),
-          .rsp_tx_line(rsp_tx_line[n]),
-          .rsp_tx_data(rsp_tx_data[n*512+:512]),
-          .rsp_rx_valid(rsp_rx_valid[n]),
-          .rsp_rx_ready(rsp_rx_ready[n]),
-          .rsp_rx_src(rsp_rx_src[n*6+:6]),
-          .rsp_rx_tag(rsp_rx_tag[n*8+:8]),
-          .rsp_rx_addr(rsp_rx_addr[n*40+:40]),
-          .rsp_rx_line(rsp_rx_line[n]),
-          .rsp_rx_data(rsp_rx_data[n*512+:512])
-      );
-
-      // a cache never receives REQ and never sends SNP
-      assign req_rx_ready[n] = 1'b1;
-      assign snp_tx_valid[n] = 1'b0;
-      assign snp_tx_mask[n*64+:64] = '0;
-      assign snp_tx_tag[n*8+:8] = '0;
-      assign snp_tx_addr[n*40+:40] = '0;
-    end
-  end
-
-  // clock, 2.777 ns
-  always begin
-    #(CLOCK_LOW) clk = 1'b1;
-    #(CLOCK_HIGH) clk = 1'b0;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_edges <= 0;
-    end else if (release_edges < 2) begin
-      release_edges <= release_edges + 1;
-    end
-  end
-
-  assign running = rst_n && release_edges >= 2;
+  // homes with their memories and monitors, a cache on every other node
+  bn_home_agents #(
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .MAX_OUT(MAX_OUT),
+      .NODES(NODES),
+      .HOMES(HOMES),
+      .HOME_NODES(HOME_NODES)
+  ) agents (
+      .models(models),
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(slice_psel),
+      .penable(home_penable),
+      .pwrite(home_pwrite),
+      .paddr(home_paddr),
+      .pwdata(home_pwdata),
+      .prdata(slice_prdata),
+      .pready(slice_pready),
+      .pslverr(slice_pslverr),
+      .req_tx_valid(req_tx_valid),
+      .req_tx_ready(req_tx_ready),
+      .req_tx_dst(req_tx_dst),
+      .req_tx_tag(req_tx_tag),
+      .req_tx_addr(req_tx_addr),
+      .req_rx_valid(req_rx_valid),
+      .req_rx_ready(req_rx_ready),
+      .req_rx_src(req_rx_src),
+      .req_rx_tag(req_rx_tag),
+      .req_rx_addr(req_rx_addr),
+      .snp_tx_valid(snp_tx_valid),
+      .snp_tx_ready(snp_tx_ready),
+      .snp_tx_mask(snp_tx_mask),
+      .snp_tx_tag(snp_tx_tag),
+      .snp_tx_addr(snp_tx_addr),
+      .snp_rx_valid(snp_rx_valid),
+      .snp_rx_ready(snp_rx_ready),
+      .snp_rx_src(snp_rx_src),
+      .snp_rx_tag(snp_rx_tag),
+      .snp_rx_addr(snp_rx_addr),
+      .rsp_tx_valid(rsp_tx_valid),
+      .rsp_tx_ready(rsp_tx_ready),
+      .rsp_tx_dst(rsp_tx_dst),
+      .rsp_tx_tag(rsp_tx_tag),
+      .rsp_tx_addr(rsp_tx_addr),
+      .rsp_tx_line(rsp_tx_line),
+      .rsp_tx_data(rsp_tx_data),
+      .rsp_rx_valid(rsp_rx_valid),
+      .rsp_rx_ready(rsp_rx_ready),
+      .rsp_rx_src(rsp_rx_src),
+      .rsp_rx_tag(rsp_rx_tag),
+      .rsp_rx_addr(rsp_rx_addr),
+      .rsp_rx_line(rsp_rx_line),
+      .rsp_rx_data(rsp_rx_data),
+      .release_edge(),
+      .rules_broken(rules_broken)
+  );
 
   always @(posedge clk) begin
     cycle_count++;
@@ -425,9 +264,7 @@ module tb_home_mesh;
     if (running) watch_network();
   end
 
-  always @(posedge clk) begin
-    if (rst_n && release_edges == 1)->started;
-  end
+  `include "home_bench.svh"
 
   // Network scoreboard: every send is expected once at its receivers with its own fields. REQ and
   // RSP keep their order per source and destination, snoop copies may arrive in any order.
@@ -583,15 +420,6 @@ module tb_home_mesh;
     end
   endfunction
 
-  // timing helpers
-  task automatic wait_cycles(int count);
-    repeat (count) @(posedge clk);
-  endtask
-
-  task automatic wait_start();
-    @(started);
-  endtask
-
   `include "mesh_tasks.svh"
   `include "mesh_modes.svh"
   `include "mesh_epochs.svh"
@@ -627,7 +455,7 @@ module tb_home_mesh;
   task automatic finish_test();
     longint broken = 0;
     wait_cycles(SETTLE_CYCLES);
-    foreach (rules_broken[h]) broken += rules_broken[h];
+    for (int h = 0; h < HOMES; h++) broken += longint'(rules_broken[h*64+:64]);
     check_value("cycles with a home port rule broken", broken, 0);
     check_value("network faults", stray, 0);
     summary();
@@ -670,12 +498,7 @@ module tb_home_mesh;
     $display("test %s, seed %0d, mesh %0dx%0dx%0d, homes %0d %0d %0d %0d", test_name, seed, MESH_X,
              MESH_Y, MESH_Z, HOME_NODES[0], HOME_NODES[1], HOME_NODES[2], HOME_NODES[3]);
 
-    // power-on reset, asserted after time zero as a falling edge, also in a two-state start
-    #(0.1ns);
-    rst_n = 1'b0;
-    repeat (RESET_CYCLES) @(posedge clk);
-    #(CLOCK_HIGH / 2);
-    rst_n = 1'b1;
+    power_on_reset();
     wait_start();
     program_slices();
 

@@ -261,7 +261,7 @@ module bn_home_net #(
         for (int n = 0; n < NODES; n++) begin
           req_ready_q[n] <= ready_draw(n);
           snp_ready_q[n] <= ready_draw(n);
-          rsp_ready_q[n] <= ready_draw(n);
+          rsp_ready_q[n] <= ready_draw(n) && !net_ctl.rsp_send_stalled[n];
         end
       end
     end

@@ -488,6 +488,7 @@ package bn_home_tb_pkg;
     bit streaming;
     bit zero_delay;
     bit held[NUM_CLASSES][64][64];
+    bit rsp_send_stalled[64];
     hmsg_t preload[$];
     longint delivered[NUM_CLASSES];
     longint accepted[NUM_CLASSES];

@@ -10,6 +10,7 @@ module tb_home #(
   import bn_home_tb_pkg::*;
 
   localparam int NODES = 64;
+  localparam int HOME_NODES[1] = '{HOME};
   localparam realtime CLOCK_HIGH = 1.388ns;
   localparam realtime CLOCK_LOW = 1.389ns;
   localparam int RESET_CYCLES = 6;
@@ -63,49 +64,6 @@ module tb_home #(
   wire [NODES-1:0] rsp_rx_line;
   wire [NODES*512-1:0] rsp_rx_data;
 
-  // home ports
-  logic home_req_rx_valid;
-  logic home_req_rx_ready;
-  logic [5:0] home_req_rx_src;
-  logic [7:0] home_req_rx_tag;
-  logic [39:0] home_req_rx_addr;
-  logic home_snp_tx_valid;
-  logic home_snp_tx_ready;
-  logic [63:0] home_snp_tx_mask;
-  logic [7:0] home_snp_tx_tag;
-  logic [39:0] home_snp_tx_addr;
-  logic home_rsp_tx_valid;
-  logic home_rsp_tx_ready;
-  logic [5:0] home_rsp_tx_dst;
-  logic [7:0] home_rsp_tx_tag;
-  logic [39:0] home_rsp_tx_addr;
-  logic home_rsp_tx_line;
-  logic [511:0] home_rsp_tx_data;
-  logic home_rsp_rx_valid;
-  logic home_rsp_rx_ready;
-  logic [5:0] home_rsp_rx_src;
-  logic [7:0] home_rsp_rx_tag;
-  logic [39:0] home_rsp_rx_addr;
-  logic home_rsp_rx_line;
-  logic [511:0] home_rsp_rx_data;
-
-  logic mem_rd_req_valid;
-  logic mem_rd_req_ready;
-  logic [39:0] mem_rd_req_addr;
-  logic [4:0] mem_rd_req_id;
-  logic mem_rd_rsp_valid;
-  logic mem_rd_rsp_ready;
-  logic [4:0] mem_rd_rsp_id;
-  logic [511:0] mem_rd_rsp_data;
-  logic mem_wr_req_valid;
-  logic mem_wr_req_ready;
-  logic [39:0] mem_wr_req_addr;
-  logic [4:0] mem_wr_req_id;
-  logic [511:0] mem_wr_req_data;
-  logic mem_wr_rsp_valid;
-  logic mem_wr_rsp_ready;
-  logic [4:0] mem_wr_rsp_id;
-
   longint cycle_count = 0;
   longint cycle_budget = 200000;
   longint release_edge;
@@ -118,11 +76,14 @@ module tb_home #(
   int seed = 1;
   bn_home_ref model;
 
-  bn_home #(
+  bn_home_agents #(
       .SETS(SETS),
       .WAYS(WAYS),
-      .MAX_OUT(MAX_OUT)
-  ) dut (
+      .MAX_OUT(MAX_OUT),
+      .NODES(NODES),
+      .HOME_NODES(HOME_NODES)
+  ) agents (
+      .models('{model}),
       .clk(clk),
       .rst_n(rst_n),
       .psel(psel),
@@ -133,46 +94,42 @@ module tb_home #(
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
-      .req_rx_valid(home_req_rx_valid),
-      .req_rx_ready(home_req_rx_ready),
-      .req_rx_src(home_req_rx_src),
-      .req_rx_tag(home_req_rx_tag),
-      .req_rx_addr(home_req_rx_addr),
-      .snp_tx_valid(home_snp_tx_valid),
-      .snp_tx_ready(home_snp_tx_ready),
-      .snp_tx_mask(home_snp_tx_mask),
-      .snp_tx_tag(home_snp_tx_tag),
-      .snp_tx_addr(home_snp_tx_addr),
-      .rsp_tx_valid(home_rsp_tx_valid),
-      .rsp_tx_ready(home_rsp_tx_ready),
-      .rsp_tx_dst(home_rsp_tx_dst),
-      .rsp_tx_tag(home_rsp_tx_tag),
-      .rsp_tx_addr(home_rsp_tx_addr),
-      .rsp_tx_line(home_rsp_tx_line),
-      .rsp_tx_data(home_rsp_tx_data),
-      .rsp_rx_valid(home_rsp_rx_valid),
-      .rsp_rx_ready(home_rsp_rx_ready),
-      .rsp_rx_src(home_rsp_rx_src),
-      .rsp_rx_tag(home_rsp_rx_tag),
-      .rsp_rx_addr(home_rsp_rx_addr),
-      .rsp_rx_line(home_rsp_rx_line),
-      .rsp_rx_data(home_rsp_rx_data),
-      .mem_rd_req_valid(mem_rd_req_valid),
-      .mem_rd_req_ready(mem_rd_req_ready),
-      .mem_rd_req_addr(mem_rd_req_addr),
-      .mem_rd_req_id(mem_rd_req_id),
-      .mem_rd_rsp_valid(mem_rd_rsp_valid),
-      .mem_rd_rsp_ready(mem_rd_rsp_ready),
-      .mem_rd_rsp_id(mem_rd_rsp_id),
-      .mem_rd_rsp_data(mem_rd_rsp_data),
-      .mem_wr_req_valid(mem_wr_req_valid),
-      .mem_wr_req_ready(mem_wr_req_ready),
-      .mem_wr_req_addr(mem_wr_req_addr),
-      .mem_wr_req_id(mem_wr_req_id),
-      .mem_wr_req_data(mem_wr_req_data),
-      .mem_wr_rsp_valid(mem_wr_rsp_valid),
-      .mem_wr_rsp_ready(mem_wr_rsp_ready),
-      .mem_wr_rsp_id(mem_wr_rsp_id)
+      .req_tx_valid(req_tx_valid),
+      .req_tx_ready(req_tx_ready),
+      .req_tx_dst(req_tx_dst),
+      .req_tx_tag(req_tx_tag),
+      .req_tx_addr(req_tx_addr),
+      .req_rx_valid(req_rx_valid),
+      .req_rx_ready(req_rx_ready),
+      .req_rx_src(req_rx_src),
+      .req_rx_tag(req_rx_tag),
+      .req_rx_addr(req_rx_addr),
+      .snp_tx_valid(snp_tx_valid),
+      .snp_tx_ready(snp_tx_ready),
+      .snp_tx_mask(snp_tx_mask),
+      .snp_tx_tag(snp_tx_tag),
+      .snp_tx_addr(snp_tx_addr),
+      .snp_rx_valid(snp_rx_valid),
+      .snp_rx_ready(snp_rx_ready),
+      .snp_rx_src(snp_rx_src),
+      .snp_rx_tag(snp_rx_tag),
+      .snp_rx_addr(snp_rx_addr),
+      .rsp_tx_valid(rsp_tx_valid),
+      .rsp_tx_ready(rsp_tx_ready),
+      .rsp_tx_dst(rsp_tx_dst),
+      .rsp_tx_tag(rsp_tx_tag),
+      .rsp_tx_addr(rsp_tx_addr),
+      .rsp_tx_line(rsp_tx_line),
+      .rsp_tx_data(rsp_tx_data),
+      .rsp_rx_valid(rsp_rx_valid),
+      .rsp_rx_ready(rsp_rx_ready),
+      .rsp_rx_src(rsp_rx_src),
+      .rsp_rx_tag(rsp_rx_tag),
+      .rsp_rx_addr(rsp_rx_addr),
+      .rsp_rx_line(rsp_rx_line),
+      .rsp_rx_data(rsp_rx_data),
+      .release_edge(release_edge),
+      .rules_broken(rules_broken)
   );
 
   bn_home_net #(
@@ -217,28 +174,6 @@ module tb_home #(
       .rsp_rx_data(rsp_rx_data)
   );
 
-  bn_home_mem_bfm mem (
-      .home(HOME),
-      .clk(clk),
-      .rst_n(rst_n),
-      .mem_rd_req_valid(mem_rd_req_valid),
-      .mem_rd_req_ready(mem_rd_req_ready),
-      .mem_rd_req_addr(mem_rd_req_addr),
-      .mem_rd_req_id(mem_rd_req_id),
-      .mem_rd_rsp_valid(mem_rd_rsp_valid),
-      .mem_rd_rsp_ready(mem_rd_rsp_ready),
-      .mem_rd_rsp_id(mem_rd_rsp_id),
-      .mem_rd_rsp_data(mem_rd_rsp_data),
-      .mem_wr_req_valid(mem_wr_req_valid),
-      .mem_wr_req_ready(mem_wr_req_ready),
-      .mem_wr_req_addr(mem_wr_req_addr),
-      .mem_wr_req_id(mem_wr_req_id),
-      .mem_wr_req_data(mem_wr_req_data),
-      .mem_wr_rsp_valid(mem_wr_rsp_valid),
-      .mem_wr_rsp_ready(mem_wr_rsp_ready),
-      .mem_wr_rsp_id(mem_wr_rsp_id)
-  );
-
   bn_apb_bfm apb (
       .clk(clk),
       .rst_n(rst_n),
@@ -253,151 +188,47 @@ module tb_home #(
       .pslverr(pslverr)
   );
 
-  bn_home_monitor monitor (
-      .home(HOME),
-      .model(model),
-      .clk(clk),
-      .rst_n(rst_n),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .paddr(paddr),
-      .pwdata(pwdata),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr),
-      .req_rx_valid(home_req_rx_valid),
-      .req_rx_ready(home_req_rx_ready),
-      .req_rx_src(home_req_rx_src),
-      .req_rx_tag(home_req_rx_tag),
-      .req_rx_addr(home_req_rx_addr),
-      .snp_tx_valid(home_snp_tx_valid),
-      .snp_tx_ready(home_snp_tx_ready),
-      .snp_tx_mask(home_snp_tx_mask),
-      .snp_tx_tag(home_snp_tx_tag),
-      .snp_tx_addr(home_snp_tx_addr),
-      .rsp_tx_valid(home_rsp_tx_valid),
-      .rsp_tx_ready(home_rsp_tx_ready),
-      .rsp_tx_dst(home_rsp_tx_dst),
-      .rsp_tx_tag(home_rsp_tx_tag),
-      .rsp_tx_addr(home_rsp_tx_addr),
-      .rsp_tx_line(home_rsp_tx_line),
-      .rsp_tx_data(home_rsp_tx_data),
-      .rsp_rx_valid(home_rsp_rx_valid),
-      .rsp_rx_ready(home_rsp_rx_ready),
-      .rsp_rx_src(home_rsp_rx_src),
-      .rsp_rx_tag(home_rsp_rx_tag),
-      .rsp_rx_addr(home_rsp_rx_addr),
-      .rsp_rx_line(home_rsp_rx_line),
-      .rsp_rx_data(home_rsp_rx_data),
-      .mem_rd_req_valid(mem_rd_req_valid),
-      .mem_rd_req_ready(mem_rd_req_ready),
-      .mem_rd_req_addr(mem_rd_req_addr),
-      .mem_rd_req_id(mem_rd_req_id),
-      .mem_rd_rsp_valid(mem_rd_rsp_valid),
-      .mem_rd_rsp_ready(mem_rd_rsp_ready),
-      .mem_rd_rsp_id(mem_rd_rsp_id),
-      .mem_rd_rsp_data(mem_rd_rsp_data),
-      .mem_wr_req_valid(mem_wr_req_valid),
-      .mem_wr_req_ready(mem_wr_req_ready),
-      .mem_wr_req_addr(mem_wr_req_addr),
-      .mem_wr_req_id(mem_wr_req_id),
-      .mem_wr_req_data(mem_wr_req_data),
-      .mem_wr_rsp_valid(mem_wr_rsp_valid),
-      .mem_wr_rsp_ready(mem_wr_rsp_ready),
-      .mem_wr_rsp_id(mem_wr_rsp_id),
-      .release_edge(release_edge),
-      .rules_broken(rules_broken)
-  );
-
-  for (genvar n = 0; n < NODES; n++) begin : node
-    if (n == HOME) begin : home
-      assign home_req_rx_valid = req_rx_valid[n];
-      assign req_rx_ready[n] = home_req_rx_ready;
-      assign home_req_rx_src = req_rx_src[n*6+:6];
-      assign home_req_rx_tag = req_rx_tag[n*8+:8];
-      assign home_req_rx_addr = req_rx_addr[n*40+:40];
-      assign snp_tx_valid[n] = home_snp_tx_valid;
-      assign home_snp_tx_ready = snp_tx_ready[n];
-      assign snp_tx_mask[n*64+:64] = home_snp_tx_mask;
-      assign snp_tx_tag[n*8+:8] = home_snp_tx_tag;
-      assign snp_tx_addr[n*40+:40] = home_snp_tx_addr;
-      assign rsp_tx_valid[n] = home_rsp_tx_valid;
-      assign home_rsp_tx_ready = rsp_tx_ready[n];
-      assign rsp_tx_dst[n*6+:6] = home_rsp_tx_dst;
-      assign rsp_tx_tag[n*8+:8] = home_rsp_tx_tag;
-      assign rsp_tx_addr[n*40+:40] = home_rsp_tx_addr;
-      assign rsp_tx_line[n] = home_rsp_tx_line;
-      assign rsp_tx_data[n*512+:512] = home_rsp_tx_data;
-      assign home_rsp_rx_valid = rsp_rx_valid[n];
-      assign rsp_rx_ready[n] = home_rsp_rx_ready;
-      assign home_rsp_rx_src = rsp_rx_src[n*6+:6];
-      assign home_rsp_rx_tag = rsp_rx_tag[n*8+:8];
-      assign home_rsp_rx_addr = rsp_rx_addr[n*40+:40];
-      assign home_rsp_rx_line = rsp_rx_line[n];
-      assign home_rsp_rx_data = rsp_rx_data[n*512+:512];
-
-      // the home never sends REQ and never receives SNP
-      assign req_tx_valid[n] = 1'b0;
-      assign req_tx_dst[n*6+:6] = '0;
-      assign req_tx_tag[n*8+:8] = '0;
-      assign req_tx_addr[n*40+:40] = '0;
-      assign snp_rx_ready[n] = 1'b1;
-    end else begin : cache
-      bn_home_cache_bfm bfm (
-          .node(n),
-          .clk(clk),
-          .rst_n(rst_n),
-          .req_tx_valid(req_tx_valid[n]),
-          .req_tx_ready(req_tx_ready[n]),
-          .req_tx_dst(req_tx_dst[n*6+:6]),
-          .req_tx_tag(req_tx_tag[n*8+:8]),
-          .req_tx_addr(req_tx_addr[n*40+:40]),
-          .snp_rx_valid(snp_rx_valid[n]),
-          .snp_rx_ready(snp_rx_ready[n]),
-          .snp_rx_src(snp_rx_src[n*6+:6]),
-          .snp_rx_tag(snp_rx_tag[n*8+:8]),
-          .snp_rx_addr(snp_rx_addr[n*40+:40]),
-          .rsp_tx_valid(rsp_tx_valid[n]),
-          .rsp_tx_ready(rsp_tx_ready[n]),
-          .rsp_tx_dst(rsp_tx_dst[n*6+:6]),
-          .rsp_tx_tag(rsp_tx_tag[n*8+:8]),
-          .rsp_tx_addr(rsp_tx_addr[n*40+:40]),
-          .rsp_tx_line(rsp_tx_line[n]),
-          .rsp_tx_data(rsp_tx_data[n*512+:512]),
-          .rsp_rx_valid(rsp_rx_valid[n]),
-          .rsp_rx_ready(rsp_rx_ready[n]),
-          .rsp_rx_src(rsp_rx_src[n*6+:6]),
-          .rsp_rx_tag(rsp_rx_tag[n*8+:8]),
-          .rsp_rx_addr(rsp_rx_addr[n*40+:40]),
-          .rsp_rx_line(rsp_rx_line[n]),
-          .rsp_rx_data(rsp_rx_data[n*512+:512])
-      );
-
-      // a cache never receives REQ and never sends SNP
-      assign req_rx_ready[n] = 1'b1;
-      assign snp_tx_valid[n] = 1'b0;
-      assign snp_tx_mask[n*64+:64] = '0;
-      assign snp_tx_tag[n*8+:8] = '0;
-      assign snp_tx_addr[n*40+:40] = '0;
-    end
-  end
-
-  // clock, 2.777 ns
-  always begin
-    #(CLOCK_LOW) clk = 1'b1;
-    #(CLOCK_HIGH) clk = 1'b0;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_edges <= 0;
-    end else if (release_edges < 2) begin
-      release_edges <= release_edges + 1;
-    end
-  end
-
-  assign running = rst_n && release_edges >= 2;
+  // home and memory ports as the directed tests sample them
+  wire home_req_rx_valid = req_rx_valid[HOME];
+  wire home_req_rx_ready = req_rx_ready[HOME];
+  wire [5:0] home_req_rx_src = req_rx_src[HOME*6+:6];
+  wire [7:0] home_req_rx_tag = req_rx_tag[HOME*8+:8];
+  wire [39:0] home_req_rx_addr = req_rx_addr[HOME*40+:40];
+  wire home_snp_tx_valid = snp_tx_valid[HOME];
+  wire home_snp_tx_ready = snp_tx_ready[HOME];
+  wire [63:0] home_snp_tx_mask = snp_tx_mask[HOME*64+:64];
+  wire [7:0] home_snp_tx_tag = snp_tx_tag[HOME*8+:8];
+  wire [39:0] home_snp_tx_addr = snp_tx_addr[HOME*40+:40];
+  wire home_rsp_tx_valid = rsp_tx_valid[HOME];
+  wire home_rsp_tx_ready = rsp_tx_ready[HOME];
+  wire [5:0] home_rsp_tx_dst = rsp_tx_dst[HOME*6+:6];
+  wire [7:0] home_rsp_tx_tag = rsp_tx_tag[HOME*8+:8];
+  wire [39:0] home_rsp_tx_addr = rsp_tx_addr[HOME*40+:40];
+  wire home_rsp_tx_line = rsp_tx_line[HOME];
+  wire [511:0] home_rsp_tx_data = rsp_tx_data[HOME*512+:512];
+  wire home_rsp_rx_valid = rsp_rx_valid[HOME];
+  wire home_rsp_rx_ready = rsp_rx_ready[HOME];
+  wire [5:0] home_rsp_rx_src = rsp_rx_src[HOME*6+:6];
+  wire [7:0] home_rsp_rx_tag = rsp_rx_tag[HOME*8+:8];
+  wire [39:0] home_rsp_rx_addr = rsp_rx_addr[HOME*40+:40];
+  wire home_rsp_rx_line = rsp_rx_line[HOME];
+  wire [511:0] home_rsp_rx_data = rsp_rx_data[HOME*512+:512];
+  wire mem_rd_req_valid = agents.home[0].mem_rd_req_valid;
+  wire mem_rd_req_ready = agents.home[0].mem_rd_req_ready;
+  wire [39:0] mem_rd_req_addr = agents.home[0].mem_rd_req_addr;
+  wire [4:0] mem_rd_req_id = agents.home[0].mem_rd_req_id;
+  wire mem_rd_rsp_valid = agents.home[0].mem_rd_rsp_valid;
+  wire mem_rd_rsp_ready = agents.home[0].mem_rd_rsp_ready;
+  wire [4:0] mem_rd_rsp_id = agents.home[0].mem_rd_rsp_id;
+  wire [511:0] mem_rd_rsp_data = agents.home[0].mem_rd_rsp_data;
+  wire mem_wr_req_valid = agents.home[0].mem_wr_req_valid;
+  wire mem_wr_req_ready = agents.home[0].mem_wr_req_ready;
+  wire [39:0] mem_wr_req_addr = agents.home[0].mem_wr_req_addr;
+  wire [4:0] mem_wr_req_id = agents.home[0].mem_wr_req_id;
+  wire [511:0] mem_wr_req_data = agents.home[0].mem_wr_req_data;
+  wire mem_wr_rsp_valid = agents.home[0].mem_wr_rsp_valid;
+  wire mem_wr_rsp_ready = agents.home[0].mem_wr_rsp_ready;
+  wire [4:0] mem_wr_rsp_id = agents.home[0].mem_wr_rsp_id;
 
   always @(posedge clk) begin
     cycle_count++;
@@ -407,26 +238,11 @@ module tb_home #(
     if (cycle_count == cycle_budget) watchdog();
   end
 
-  always @(posedge clk) begin
-    if (rst_n && release_edges == 1)->started;
-  end
-
-  // Tasks carry no_inline_task for Verilator, which would otherwise inline every test into one
-  // coroutine too large for the C++ compiler to build in usable time and memory.
-
-  // timing helpers
-  task automatic wait_cycles(int count);  /*verilator no_inline_task*/
-    repeat (count) @(posedge clk);
-  endtask
-
-  // returns just after E2, so the caller acts in the first cycle of operation
-  task automatic wait_start();  /*verilator no_inline_task*/
-    @(started);
-  endtask
+  `include "home_bench.svh"
 
   function automatic bit bench_idle();
     foreach (caches[n]) if (caches[n] != null && !caches[n].idle()) return 1'b0;
-    return net.idle() && mem.idle() && !model.busy();
+    return net.idle() && agents.home[0].mem.idle() && !model.busy();
   endfunction
 
   task automatic wait_quiet(int budget, string what);  /*verilator no_inline_task*/
@@ -459,8 +275,8 @@ module tb_home #(
                  caches[n].outstanding[addr].stamp);
       end
     end
-    $display("  net idle %0b, memory idle %0b, model busy %0b", net.idle(), mem.idle(),
-             model.busy());
+    $display("  net idle %0b, memory idle %0b, model busy %0b", net.idle(),
+             agents.home[0].mem.idle(), model.busy());
     for (int i = 0; i < ENTRIES; i++) begin
       if (model.txns[i] != null) begin
         $display("  open: %s, snoop %0b acks %0d/%0d, response %0b", model.txns[i].name(),
@@ -647,6 +463,7 @@ module tb_home #(
   `include "home_races.svh"
   `include "home_back_inval.svh"
   `include "home_capacity.svh"
+  `include "home_owner_victim.svh"
   `include "home_review.svh"
   `include "home_model_cases.svh"
   `include "home_err_meet.svh"
@@ -701,12 +518,7 @@ module tb_home #(
     $display("test %s, seed %0d, home %0d, SETS %0d WAYS %0d MAX_OUT %0d", test_name, seed, HOME,
              SETS, WAYS, MAX_OUT);
 
-    // power-on reset, asserted after time zero as a falling stamp, also in a two-state start
-    #(0.1ns);
-    rst_n = 1'b0;
-    repeat (RESET_CYCLES) @(posedge clk);
-    #(CLOCK_HIGH / 2);
-    rst_n = 1'b1;
+    power_on_reset();
     wait_start();
 
     case (test_name)
@@ -721,6 +533,7 @@ module tb_home #(
       "races": test_races();
       "back_inval": test_back_inval();
       "ways_held": test_ways_held();
+      "owner_victim": test_owner_victim();
       "binv_entries": test_binv_entries();
       "table_full": test_table_full();
       "intake_full": test_intake_full();

@@ -322,7 +322,7 @@ task automatic test_intake_full();  /*verilator no_inline_task*/
   expect_status(REQ_ENTRIES, 0, count - REQ_ENTRIES, "intake_full: every cache at MAX_OUT");
 
   // requests beyond MAX_OUT, up to the limit of the intake queue and one more
-  monitor.intake_may_fill = 1'b1;
+  agents.home[0].monitor.intake_may_fill = 1'b1;
   extra = 64 * MAX_OUT - (count - REQ_ENTRIES) + 1;
   for (int k = 0; k < extra; k++) begin
     extra_lines.push_back(fresh_line(count + k));
@@ -346,7 +346,7 @@ task automatic test_intake_full();  /*verilator no_inline_task*/
   // the home may send again
   quiet_environment();
   wait_quiet(20000, "intake_full: release");
-  monitor.intake_may_fill = 1'b0;
+  agents.home[0].monitor.intake_may_fill = 1'b0;
   check_value("intake_full: every request accepted", count_port(PORT_REQ, ANY_LINE, since),
               count + extra);
   expect_status(0, 0, 0, "intake_full: idle");
