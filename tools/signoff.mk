@@ -18,7 +18,7 @@ GATE_NETLIST ?= $(BUILD)/synth_noc/bn_noc.v
 ROUTER_SOURCES := $(filter %.v,$(shell cat rtl/router/router.f)) $(wildcard rtl/include/*.vh)
 NOC_SOURCES := $(filter %.v,$(shell cat rtl/bn_noc.f)) $(wildcard rtl/include/*.vh)
 
-.PHONY: synth-noc eq eq-router eq-noc eq-routed gate
+.PHONY: synth-noc eq eq-router eq-noc eq-routed gate eq-home eq-routed-home gate-home
 
 $(BUILD)/synth_router/bn_router.v: $(ROUTER_SOURCES) syn/bn_router.sdc $(SLOW_LIB_FILES)
 	$(call synthesize,$(@D),bn_router,NODE_ID=$(ROUTER_NODE),syn/bn_router.sdc,rtl/router/router.f)
@@ -30,8 +30,9 @@ synth-noc: $(BUILD)/synth_noc/bn_noc.v
 
 # equivalence of each netlist with its RTL
 EQ_NAME ?= synth
-EQ_RUN = EQ_LIBS="$(SLOW_LIB_FILES)" EQ_THREADS=$(EQ_THREADS) EQ_MEMORY_GB=$(EQ_MEMORY_GB) \
-  EQ_WALL_S=$(EQ_WALL_S) bash tools/eq_run.sh
+EQ_MACRO_LIBS ?=
+EQ_RUN = EQ_LIBS="$(SLOW_LIB_FILES) $(EQ_MACRO_LIBS)" EQ_MACRO_LIBS="$(EQ_MACRO_LIBS)" \
+  EQ_THREADS=$(EQ_THREADS) EQ_MEMORY_GB=$(EQ_MEMORY_GB) EQ_WALL_S=$(EQ_WALL_S) bash tools/eq_run.sh
 
 eq: eq-router eq-noc
 
@@ -61,3 +62,45 @@ gate: $(GATE_NETLIST)
 	  +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) > $(BUILD)/gate/$(GATE_TEST).log 2>&1; \
 	  status=$$?; tail -n 20 $(BUILD)/gate/$(GATE_TEST).log; \
 	  [ $$status -eq 0 ] && grep -q "^TEST $(GATE_TEST) PASSED" $(BUILD)/gate/$(GATE_TEST).log
+
+# home node at its default size, with the RAMs as macros
+HOME_NETLIST ?= $(SYNTH_HOME_DIR)/bn_home.v
+HOME_STAGES ?= $(SYNTH_HOME_DIR)/stages
+GATE_HOME_NETLIST ?= $(SYNTH_HOME_DIR)/bn_home.v
+GATE_HOME_TEST ?= gate_mix
+GATE_HOME_SEED ?= 1
+GATE_HOME_DIR = $(BUILD)/gate_home
+
+HOME_SOURCES := $(filter %.v,$(shell cat rtl/home/home.f rtl/home/home_units.f)) \
+  $(wildcard rtl/include/*.vh rtl/home/include/*.vh)
+
+$(SYNTH_HOME_DIR)/bn_home.v: $(HOME_SOURCES) syn/bn_home.sdc $(SLOW_LIB_FILES) $(HOME_MACRO_LIB_FILES)
+	$(MAKE) synth-home
+
+# The macros stay cells of their libraries in the reference as well, so that the check compares
+# them at their pins.
+eq-home: EQ_MACRO_LIBS = $(HOME_MACRO_LIB_FILES)
+eq-home: $(HOME_NETLIST) $(SLOW_LIB_FILES) $(HOME_MACRO_LIB_FILES)
+	$(EQ_RUN) $(BUILD)/eq_home_$(EQ_NAME) bn_home $(HOME_NETLIST) $(HOME_STAGES) "" rtl/home/home.f
+
+eq-routed-home:
+	@test -n "$(PNR_NETLIST_home)" || { echo "no routed netlist of the home node is defined"; exit 1; }
+	$(MAKE) eq-home EQ_NAME=routed \
+	  HOME_NETLIST=$(PNR_NETLIST_home) HOME_STAGES=$(PNR_BUILD)/home/synth/stages
+
+# the test on the home netlist, four-state from X with the cell and RAM models untimed, the
+# netlist renamed so that dv/gate/bn_home.sv can stand in for the RTL top with its parameters
+gate-home: $(GATE_HOME_NETLIST)
+	@mkdir -p $(GATE_HOME_DIR)
+	sed -E 's/^module bn_home\b/module bn_home_netlist/' $(GATE_HOME_NETLIST) \
+	  > $(GATE_HOME_DIR)/bn_home_netlist.v
+	grep -q '^module bn_home_netlist\b' $(GATE_HOME_DIR)/bn_home_netlist.v
+	printf '%s\n' -nospecify "-f dv/gate/gate_home.f" $(foreach model,$(CELL_MODELS),"-v $(model)") \
+	  $(GATE_HOME_DIR)/bn_home_netlist.v "-f dv/home/tb/tb.f" > $(GATE_HOME_DIR)/gate.f
+	@start=$$(date +%s); \
+	$(SIM) $(GATE_HOME_DIR)/gate.f tb_home $(GATE_HOME_SEED) +TEST=$(GATE_HOME_TEST) \
+	  +SEED=$(GATE_HOME_SEED) > $(GATE_HOME_DIR)/$(GATE_HOME_TEST).log 2>&1; \
+	  status=$$?; tail -n 20 $(GATE_HOME_DIR)/$(GATE_HOME_TEST).log; \
+	  echo "run time: $$(( $$(date +%s) - start )) s"; \
+	  [ $$status -eq 0 ] && grep -q "^TEST $(GATE_HOME_TEST) PASSED" $(GATE_HOME_DIR)/$(GATE_HOME_TEST).log
+include tools/home_units.mk
