@@ -30,6 +30,7 @@ include tools/flow.mk
 include tools/synth.mk
 include tools/pnr.mk
 include tools/signoff.mk
+include tools/eq_noc2_tiles.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 
