@@ -226,3 +226,29 @@ with ``dv/mutants/draw.sh``, half of them in control logic, and are run by ``mak
 the test in their row. They are deliberate test bugs, each applied to a copy of the tree. M47 left
 the table when its line, the way hold of D4, was rewritten so that a request refused with REQ_OWNER
 holds its way, and M62 was drawn in the directory pipeline in its place.
+
+Proofs
+------
+
+SymbiYosys proves at 2 sets of 2 ways, 4 transaction entries and one request per cache what
+simulation finds hardest to reach: no line with two active entries, an ack count that never passes
+zero and a transaction that completes only with every ack in, an intake queue that never overflows
+while every cache keeps its limit, one lookup per set in D1 to D4, and a waiting entry that leaves
+WAIT in the cycle after its release. ``make formal`` runs the jobs that fit in CI, and
+``make formal-home`` the deeper ones. Each bounded job states its depth and has a reach job that
+must fail within it. Every property has a concurrent twin in the bound checkers, listed with the
+jobs, their sizes, environment and run times in ``formal/README.rst``. A bound in cycles on the
+wait of a READY entry for its lookup is not proved.
+
+Sign-off
+--------
+
+``make synth-home`` synthesizes the home node at 2.777 ns against the slow corner with its RAMs as
+macros. ``make pnr`` lays it out whole under the stock flow, and ``make pnr-home_units`` lays it out
+once more with its units kept as modules. ``make eq-routed-home-units`` proves each routed unit
+equal to its RTL and the top's wiring with the units as boxes, the macros compared at their pins.
+The whole synthesized and flat routed netlists (``make eq-home``, ``make eq-routed-home``) have not
+been decided. ``make gate-home`` runs ``gate_mix`` (each request type, one back-invalidation and one
+error) on the synthesized netlist, four-state from unknown values, with a bound check
+(``dv/gate/bn_gate_home_known_chk.sv``) that every control output is known after reset. These runs
+stay outside CI, and the README gives their results.

@@ -192,7 +192,8 @@ legal state reaches.
 
 The cover points of this plan are bound from ``dv/coverage`` or written in the checkers. The report
 lists each one as reached or unreached from the annotated sources, and a cover point with no data
-fails the run. An unreached cover point does not fail it and is listed in the README's known issues.
+fails the run. An unreached cover point of the NoC does not fail it and is listed in the README's
+known issues, while one of the home node does (``home_verification.rst``).
 
 Netlist checks
 --------------

@@ -99,23 +99,31 @@ target's log, exit status and run time.
 | `make test` | every unit testbench and every run of `dv/tests/top_tests.txt`, `dv/home/tests/home_tests.txt` and `dv/home/tests/mesh_tests.txt` on the simulator | yes |
 | `make elab` | synthesis lint of the whole mesh at both sizes and of the home node (no latch, loop, undriven or multiply driven net) | yes |
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test | yes |
-| `make formal` | SymbiYosys proofs of the allocator and one router | yes |
-| `make coverage` | line and branch coverage of `rtl/` and the plan's cover points under Verilator, failing below 90% | yes |
+| `make formal` | SymbiYosys proofs of the allocator, one router and the home node at a small size | yes |
+| `make coverage` | line and branch coverage of `rtl/` and the plan's cover points under Verilator, the home node reported apart from the NoC, failing below 90% or, for the home, on an unreached cover point | yes |
 | `make synth-router` | synthesis of the interior router (node 21) at 2.777 ns against the ASAP7 slow corner | no |
 | `make synth-home` | synthesis of the home node at 2.777 ns against the slow corner, with its RAMs as macros | no |
 | `make synth` | synthesis of the 4x4x4 mesh, each of the 64 tiles alone and then the top with the tiles as black boxes | no |
-| `make pnr` | layout of the interior router and of the whole 2x2x2 mesh under the stock OpenROAD flow, checked by `syn/check_layout.py` | no |
+| `make pnr` | layout of the interior router, the whole 2x2x2 mesh and the whole home node under the stock OpenROAD flow, checked by `syn/check_layout.py` | no |
+| `make pnr-noc2_hier`, `make pnr-home_units` | the same layouts of the 2x2x2 mesh and of the home node with the tiles, or the home's units, kept as modules | no |
 | `make eq`, `make eq-routed` | equivalence of the synthesized, or the routed, router and 2x2x2 mesh with their RTL | no |
+| `make eq-home`, `make eq-routed-home` | equivalence of the synthesized, or the routed, home node with its RTL, the RAM macros compared at their pins | no |
+| `make eq-routed-noc2-tiles`, `make eq-routed-home-units` | equivalence of the hierarchical layouts with their RTL, tile by tile or unit by unit, and of the top's wiring with the tiles or units as boxes | no |
 | `make gate` | `gate_mix` on the synthesized 2x2x2 netlist, four-state from X, with the check that control outputs are known after reset | no |
+| `make gate-home` | the home node's `gate_mix` on its synthesized netlist in the same way | no |
 | `make formal-mesh` | SymbiYosys proofs on the 2x2x2 mesh | no |
+| `make formal-home` | the home node's proofs that take longer than CI allows | no |
 | `make model` | the drain protocol model and the home node's message and pipeline models | no |
 
 `make synth` works tile by tile because a flat run would hold over 7M cells. Links and sideband
 paths are split at the tile boundary, 30% of the period for the sender's clock-to-output delay and
 wire and 70% for the receiver, in `syn/bn_tile.sdc` and `syn/bn_noc.sdc`, and each run times its
 own side. `make pnr` lays out both designs whole, because the 2x2x2 mesh is the reduced size of the
-block. Its port delays count from the clock's arrival at a register of the block, since the
-neighbours and agents sit on the same clock tree (`syn/bn_layout.sdc`).
+block, and the home node whole with its RAM macros (`syn/config_home.mk`). Its port delays count
+from the clock's arrival at a register of the block, since the neighbours and agents sit on the same
+clock tree (`syn/bn_layout.sdc`, `syn/bn_home.sdc`). The hierarchical layouts keep each tile, or
+each unit of the home, as a module with its own ports, so that the equivalence checker can prove
+the routed netlist piece by piece (`tools/README.rst`).
 
 ## Measured results
 
@@ -131,20 +139,21 @@ All figures below were measured on the release RTL unless the row says otherwise
 | deliberate one-line test bugs | every one caught, proved equivalent or waived (at most two) | 30 rows: 27 caught, 3 proved equivalent, none waived (M22 by the snoop delivery checker) | `make mutants` |
 | proofs on one router | pass | allocator and router flow unbounded, router banks at depth 9, branch marks at depth 8 | `make formal` |
 | proofs on the 2x2x2 mesh | pass | multicast delivery passes at depth 24 (379 s) and with up to four receive stalls at depth 28 (523 s); the drain proof passes at depth 44, the first four cycles in which a switch can happen (439 s), and at depth 68, two sweeps further (338 s); the four reach jobs fail where they must; `noc_drain_deep` is undecided (see known issues) | `make formal-mesh` |
-| line and branch coverage of `rtl/` | at least 90% | 98.9% of line points (3,089 of 3,124) and 99.9% of branch points (4,249 of 4,252), each parameter set counted, at 2x2x2; 51 of 51 cover points | `make coverage` |
-| CI run | an aim of 30 minutes | 1,165 s with 4 job slots and 2 for coverage, on a clean clone with an empty HOME on an otherwise idle machine of 8 cores and 24 GB | `.ci/run` |
+| line and branch coverage of `rtl/` outside `rtl/home` | at least 90% | 98.9% of line points (3,098 of 3,133) and 99.9% of branch points (4,273 of 4,276), each parameter set counted, at 2x2x2; 51 of 51 cover points | `make coverage` |
+| CI run | an aim of 30 minutes | 1,479 s with 4 job slots and 2 for coverage, on a clean clone of release 1.1 with an empty HOME on an otherwise idle machine of 8 cores and 24 GB (1,165 s for release 1.0) | `.ci/run` |
 | interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +341.7 ps, 120,215 cells, 17,770 µm² | `make synth-router` |
 | 4x4x4 mesh at 2.777 ns, slow corner | no negative slack | +6.3 ps worst (router of tile 26); every NI +35.8 ps or more, controller +1,112.6 ps, top +473.0 ps; 7,126,534 cells, 1,044,500 µm²; 2,673 s | `make synth` |
 | layout of the interior router (node 21) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 131,211 cells, 52.7% utilization, WC setup +981.9 ps and hold +60.0 ps, BC setup +1,506.3 ps and hold +24.7 ps, 0 DRC violations, 0 unrouted nets, 202 s | `make pnr` |
 | layout of the 2x2x2 mesh | as above | passes: 659,929 cells, 52.6% utilization, WC setup +507.7 ps and hold +61.3 ps, BC setup +817.7 ps and hold +23.7 ps, 0 DRC violations, 0 unrouted nets, 1,120 s | `make pnr` |
 | equivalence of the interior router with its RTL | proved | synthesized netlist proved equal (53 s), routed netlist proved equal (49 s) | `make eq-router`, `make eq-routed` |
-| equivalence of the 2x2x2 mesh with its RTL | proved | undecided: no answer within 3,600 s on the synthesized netlist, nor within 5,400 s in a trial on the routed netlist (see known issues) | `make eq-noc` on an earlier NI, and the trial run by hand |
+| layout of the 2x2x2 mesh with the tiles kept as modules | as above | passes: 684,630 cells, 53.0% utilization, WC setup +369.8 ps and hold +52.5 ps, BC setup +750.3 ps and hold +21.0 ps, 0 DRC violations, 0 unrouted nets, 1,365 s | `make pnr-noc2_hier` |
+| equivalence of the 2x2x2 mesh with its RTL | proved | proved on the layout that keeps the tiles as modules: each of the eight tiles (30 to 37 s) and the top's wiring with the tiles as boxes (14 s, control rule off); the flat netlists stay undecided (see known issues) | `make eq-routed-noc2-tiles` |
 | synthesized 2x2x2 netlist from X | passes one top-level test, control outputs known after reset | passes `gate_mix` (443 sends, 793 of 793 copies delivered, a GO under traffic, link counters against the model) four-state from X, and every send ready, receive valid, `pready` and `pslverr` is known from the cycle after reset release; 174 s with synthesis | `make gate` |
 | drain protocol model | no error | no error and liveness holds in 132,314 states (52 s) | `make model` |
 
 ### Home node
 
-Measured on the current RTL.
+Measured on the release RTL of version 1.1.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
@@ -154,10 +163,17 @@ Measured on the current RTL.
 | streaming RD_SHARED misses, filter with free ways | at least 0.18 line grants per cycle | 0.200 (the send side full) | `make test` (`home/stream.1`) |
 | streaming with caches evicting as they fill | at least 0.15 | 0.168 (the send side full) | `make test` (`home/stream.2`) |
 | streaming with a full filter | reported | 0.167, one back-invalidation per grant | `make test` (`home/stream.3`) |
-| SNP sends per transaction | one | 1.000 over 1,149 snooping transactions | `make test` (`home/snoops`) |
-| standalone and mesh system tests | all pass | 29 of 29 standalone runs, 4 of 4 mesh runs and 2 unit testbenches pass | `make test` |
+| SNP sends per transaction | one | 1.000 over 1,110 snooping transactions | `make test` (`home/snoops`) |
+| standalone and mesh system tests | all pass | 32 of 32 standalone runs, 4 of 4 mesh runs and 2 unit testbenches pass | `make test` |
+| line and branch coverage of `rtl/home` | at least 90%, and every cover point of the home's plan | 99.6% of line points (237 of 238) and 99.8% of branch points (401 of 402), no exclusion; 66 of 66 cover points | `make coverage` |
 | deliberate one-line test bugs M32 to M62 (M47 left the table with its line) | every one caught, proved equivalent or waived (at most two) | 28 caught, 2 waived (M40 and M41, reset values that no port can see, reasons in `dv/mutants/waived.txt`); all 30 run in CI | `make mutants` |
-| home node at 2.777 ns, ASAP7 slow corner | no negative slack | +177.8 ps (+87 ps by the synthesis's layout estimate), 66,356 cells with 21 macros, 21,742 µm² | `make synth-home` |
+| home node at 2.777 ns, ASAP7 slow corner | no negative slack | +94.6 ps (+75 ps by the synthesis's layout estimate), 66,459 cells with 21 macros, 21,745 µm² | `make synth-home` |
+| layout of the whole home node with its 21 RAM macros | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 76,563 cells, 51.9% utilization, WC setup +1,112.9 ps and hold +61.6 ps, BC setup +1,589.2 ps and hold +21.2 ps, 0 DRC violations, 0 unrouted nets, 227 s | `make pnr` (`pnr-home`) |
+| layout of the home node with its units kept as modules | as above | passes: 76,872 cells, 51.7% utilization, WC setup +957.0 ps and hold +62.9 ps, BC setup +1,523.3 ps and hold +24.8 ps, 0 DRC violations, 0 unrouted nets, 268 s | `make pnr-home_units` |
+| equivalence of the routed home node with its RTL, macros at their pins | proved | proved on the layout that keeps the units as modules: each of the 11 units (the transaction table in 276 s, every other unit within 4 s; the line buffer with the control rule off) and the top's wiring with the units as boxes; the whole synthesized and flat routed netlists are undecided (exit 2 after 925 s and 927 s, see known issues) | `make eq-routed-home-units`, `make eq-home`, `make eq-routed-home` |
+| synthesized home netlist from X | passes one standalone test, control outputs known after reset | passes `gate_mix` (each request type, a back-invalidation, an error; 399 checks) four-state from X, and every control output is known from the cycle after reset release | `make gate-home` |
+| proofs at 2 sets of 2 ways and 4 entries | pass, bounded proofs with their depth | unbounded: ack count floor, intake room, one lookup per set, wake-up in the cycle after a release, intake queue and snoop sender; bounded at 28 cycles: one active entry per line, acks in before completion; their reach jobs fail where they must and 10 cover states are reached (13 jobs) | `make formal` |
+| longer proofs at the same size | as above | pass: one active entry per line at 32 cycles, with refused requests as well, acks at 32, memory IDs at 32, responses owed at 18; the bound on a READY entry's wait for its lookup is undecided in 1,800 s | `make formal-home` |
 | protocol and pipeline models | no error | both pass: messages in 1,374,983 and 611,676 states, pipeline in 369,982, 109,948 and 202,634 states; the H1 and H2 variants fail as they must | `make model` |
 
 ## Release 1.0
@@ -181,11 +197,37 @@ Not run or not decided for this release: a layout of the 4x4x4 mesh, a gate-leve
 netlist, the equivalence of the 2x2x2 mesh with its RTL, the proof `noc_drain_deep`, and Verilator
 lint and coverage of the whole 4x4x4 mesh. Each is listed under known issues.
 
+## Release 1.1
+
+Version 1.1 holds two blocks, each usable alone: the mesh of version 1.0, whose RTL is unchanged,
+and the directory home node `bn_home` with its specification, reference model, standalone
+testbench, mesh system test, unit testbenches, bound checkers, proofs, deliberate test bugs,
+protocol and pipeline models and register header. The mesh system test runs four homes on the
+4x4x4 mesh in every multicast mode and across epoch changes.
+
+The home node's figures were measured on its release RTL with `.ci/run`, `make synth-home`,
+`make pnr`, `make pnr-home_units`, `make eq-home`, `make eq-routed-home`,
+`make eq-routed-home-units`, `make gate-home`, `make formal-home` and `make model`. The mesh's
+figures are those of version 1.0, whose RTL this release keeps, together with the hierarchical
+2x2x2 layout and its tile-by-tile check (`make pnr-noc2_hier`, `make eq-routed-noc2-tiles`), which
+were run for this release.
+
+| block | synthesized | laid out | proved equal to its RTL |
+|---|---|---|---|
+| interior router (node 21) | yes | yes, WC and BC | yes, synthesized and routed |
+| 2x2x2 mesh | yes | yes, WC and BC, flat and with the tiles as modules | routed with the tiles as modules, tile by tile |
+| 4x4x4 mesh | yes, tile by tile and the top with the tiles as boxes | no | no |
+| home node (256 x 8 filter, 32 entries) | yes, with its RAM macros | yes, WC and BC, flat and with the units as modules | routed with the units as modules, unit by unit |
+
+Not run or not decided for this release, besides those of version 1.0: the equivalence of the flat
+home netlists, a bound on the wait of a READY entry proved for the home, and a gate-level run of a
+routed home netlist. Each is listed under known issues.
+
 ## Known issues
 
 | issue | reason |
 |---|---|
-| Equivalence of the 2x2x2 mesh is undecided | Three runs ended without an answer, each on an earlier form of the NI: two on the synthesized netlist (598k cells), one without a named reset after 2,609 s and one with the reset at its 3,600 s budget, and one on the routed netlist with registers that no reset sets chosen after reset, at its 5,400 s budget. A tile alone was proved in about a minute in a trial of a tile-by-tile check, which the flat layout netlist does not allow. The router alone is proved equal in both forms. |
+| The flat 2x2x2 netlists are not proved equal to their RTL | Three runs on flat netlists ended without an answer, each on an earlier form of the NI: two on the synthesized netlist (598k cells), one without a named reset after 2,609 s and one with the reset at its 3,600 s budget, and one on the routed netlist with registers that no reset sets chosen after reset, at its 5,400 s budget. The layout that keeps the tiles as modules is proved tile by tile instead (`make eq-routed-noc2-tiles`). Its top is checked with the control rule off, because the checker finds no partner of its own for the reset synchronizer's `rs_sync_q`. That layout keeps about 3,670 cells whose outputs the other side of a tile port never reads, which the flat layout removes, and its hook replaces the flow's dead-logic removal, so a change in the stock flow could undo it. |
 | The deep drain proof is undecided | `noc_drain_deep` (bound 72, with RSP lines and a followed message) clears cycles 0 to 41 in 11 minutes but not cycle 42 within its 30-minute limit, so `make formal-mesh` fails on it. After signal correspondence it cleared cycle 42 in 24 minutes and not cycle 43 within 50. Without RSP traffic the drain property holds to depth 68 (`noc_drain_long`), two sweeps past the first switch, and `bn_deliver_chk` and `bn_noc_chk` assert it with every class of traffic in simulation. |
 | Mesh proofs stay outside CI | Reading the 2x2x2 mesh takes 6 to 10 minutes per job before any proof starts. |
 | The epoch-table rule is proved at the router only | The mesh multicast jobs issue no GO, so "no flit is routed by another epoch's table" rests on `router_bank` and on `bn_router_chk.a_own_bank` and `a_own_port` in every router in simulation. |
@@ -201,5 +243,9 @@ lint and coverage of the whole 4x4x4 mesh. Each is listed under known issues.
 | Equivalence is proved from reset | The equivalence jobs start both designs from one reset cycle. |
 | Not built yet | Layout of the full 4x4x4 mesh, and a gate-level run of a routed netlist. |
 | Two home mutants are waived | M40 and M41 change the reset value of a transaction entry's back-invalidation flag and source, which allocation overwrites before any reader looks at them, so no test can see them. They are waived, not proved equivalent: a proof would have to take the whole home node. |
-| The mesh system test needs 6 to 8 GB | `dv/run_tests.sh` gives each run of `dv/home/tests/mesh_tests.txt` three job slots. Verilator cannot build it (above 12 GB), so it gives no coverage. |
-| The home node is not yet closed | It has no coverage run, no formal proof, no layout, no equivalence check and no gate-level run. |
+| The mesh system test needs 6 to 8.5 GB | `dv/run_tests.sh` gives each run of `dv/home/tests/mesh_tests.txt` three job slots. Verilator cannot build it (above 12 GB), so it gives no coverage. |
+| The flat home netlists are not proved equal to their RTL | `make eq-home` and `make eq-routed-home` end without an answer (exit 2) after 925 s and 927 s of a 1,200 s budget, because the checker finds no relation between the registers of the two designs. Earlier runs on the RTL before the last change stopped the same way after 1,663 s and 1,678 s of 2,400 s, and before that after 2,585 s and, with registers that no reset sets chosen after reset, 1,280 s. The layout with the units kept as modules is proved unit by unit. Its hook stops layout from rebuilding logic, because global placement rewrote cones of the transaction table into a form that differs from its RTL when the unit is checked alone with free inputs (19 cycles after reset). The flat layout goes through the same step, and its rebuilt logic is not proved. |
+| The line buffer's unit check runs with the control rule off | The netlist builds the write data mux of the line buffer's macros from AND-OR gates, which the rule takes for a possible pulse on a macro pin. The pin is data, timed against the macro's clock at both corners. |
+| The RAM macros have one timing model each | The platform's macros have no corner variants, so the WC and BC analyses of the home node read the same macro timing. |
+| A READY entry's wait for its lookup has no proved bound | `home_core_wake_bound` is undecided within 1,800 s. In simulation `bn_home_tt_chk.a_offer_bound` bounds the candidates that pass an entry over, not the cycles. |
+| The error log's order inside its logging window is not checked | An error may be logged up to 8 cycles after its cause, and within that window the specification leaves the order free, so `err_meet` reads the log back only where two errors, or an error and a clear, are further apart. |
