@@ -15,6 +15,12 @@ module bn_ram_1p (
   localparam MACRO_DEPTH = 256;
   localparam MACRO_W = 128;
 
+  // one-port macro of 32 x 46, in banks side by side
+  localparam BANK_DEPTH = 32;
+  localparam BANK_W = 46;
+  localparam BANKS = (WIDTH + BANK_W - 1) / BANK_W;
+  localparam PAD_W = BANKS * BANK_W;
+
   input clk;
   input ram_en;
   input ram_we;
@@ -60,9 +66,34 @@ module bn_ram_1p (
       );
 
       assign ram_rdata = ram_rdata_pad[WIDTH-1:0];
+    end else if (DEPTH == BANK_DEPTH) begin : g_fakeram_32x46
+      genvar bank;
+      wire [PAD_W-1:0] ram_wdata_pad;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // the padding bits of the last bank come back unread
+      wire [PAD_W-1:0] ram_rdata_pad;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign ram_wdata_pad[WIDTH-1:0] = ram_wdata;
+      if (WIDTH < PAD_W) begin : g_pad
+        assign ram_wdata_pad[PAD_W-1:WIDTH] = {(PAD_W - WIDTH) {1'b0}};
+      end
+
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+        fakeram_32x46 u_macro (
+            .clk    (clk),
+            .ce_in  (ram_en),
+            .we_in  (ram_we),
+            .addr_in(ram_addr),
+            .wd_in  (ram_wdata_pad[bank*BANK_W+:BANK_W]),
+            .rd_out (ram_rdata_pad[bank*BANK_W+:BANK_W])
+        );
+      end
+
+      assign ram_rdata = ram_rdata_pad[WIDTH-1:0];
     end else begin : g_no_macro
       // stops elaboration: an array of this shape is too large for flops and has no macro
-      bn_ram_1p_shape_too_large_for_flops_and_not_256_deep_by_128_wide u_no_macro ();
+      bn_ram_1p_shape_too_large_for_flops_and_not_32_deep_or_256_by_128 u_no_macro ();
     end
   endgenerate
 
