@@ -172,3 +172,73 @@ requirements and the plan. Test names are those of ``dv/home/tests/home_tests.tx
        release is dropped and logged.
      - ``reset_mid`` (home, caches and network reset in mid-traffic, a request in the first cycle
        after release), ``reset_stale``
+
+Die-to-die adapter
+------------------
+
+The adapter's plan was reviewed once before design work, by a reviewer who saw only the
+requirements and the plan. The budgets were recomputed and found met. Test names are those of
+doc/d2d_verification.rst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - An ACTIVE end takes a simple majority of its lanes as the training channel. Data flits of all
+       ones or all zeros in the right order spell TREQ about every 2\ :sup:`16` cycles, so the end
+       retrains for nothing, and a forged FRESH drops flits and breaks the credits.
+     - serious
+     - A training bit counts only when at most ``VOTE_DISSENT`` (8) lanes dissent, training words
+       carry a CRC of their own, an ACTIVE end looks for TREQ only after ``TRAIN_ARM`` bad frames
+       in a row, FRESH counts only when both TREQs carry it, and the frame CRC's seed and inversion
+       make all-zero and all-one frames fail.
+     - ``d1_treq`` (data spelling TREQ on most lanes, no retrain), ``payload_extremes``
+   * - D2
+     - Repair counters never clear. At one bad frame in 1,000 every healthy lane reaches the
+       threshold in about 0.13 s, auto-repair excludes lanes one after another, and a group with
+       three excluded lanes fails every training, so the link stays in FAILED with flits and
+       credits held.
+     - serious
+     - The counters clear every ``REPAIR_WINDOW`` frames. Auto-repair triggers only while the
+       lane's group has a free spare. Exclusions by counter or by LANE_EXCLUDE beyond the spares are
+       dropped at training and reported as LANE_EXCESS, and only pattern failures beyond the spares
+       fail a training.
+     - ``d2_long`` (no retrain at the budgeted rate), ``repair_counter``,
+       ``lane_excess_counter``, ``lane_excess_exclude``
+   * - D3
+     - FRESH flushes any end. At a normal bring-up a flit sent in the first cycle after reset waits
+       through training and is dropped because the far end is FRESH. After a reset of one end in
+       mid-traffic the flush cuts wormhole packets, so body flits without a head reach the fresh
+       router and a packet from the reset die stays open in the surviving router.
+     - serious
+     - Only an end that has been ACTIVE since its own reset reacts to FRESH. A reset of one end
+       alone is a contained link failure. The surviving end enters DOWN, drops and credits what it
+       holds and what its router sends, delivers nothing, keeps the reset end out of ACTIVE with
+       DOWN words and logs FAR_RESET, and it leaves DOWN only through its own reset with its die's
+       routers. A full recovery was not taken, because the flit format has no poison bit to close a
+       cut packet.
+     - ``first_cycle``, ``reset_a``, ``reset_b`` (DOWN, no partial packet delivered, no
+       credit overrun, counters, traffic after the surviving end's reset), message model
+   * - D4
+     - After a reset of one end, the far router's counters restart full while the surviving router's
+       input buffer still holds flits from before, so a new packet overruns it.
+     - serious
+     - Covered by D3, because the surviving end never returns to ACTIVE without its own reset.
+     - ``reset_rsp_full`` (the surviving router's RSP VC full), message model (a one-end reset never
+       leads to an overrun)
+   * - D5
+     - The mesh's drain detector cannot see flits held in an adapter. A flit of the old epoch waits
+       through a retrain while two clean sweeps pass, the tables switch, and the flit is routed by
+       the new epoch's table.
+     - serious
+     - The adapter exports one flag per epoch for the flits that it holds (``st_epoch_held``), and
+       the specification states that a mesh with adapters in its links must count both ends' flags
+       in its drain detection. ``bn_noc`` as released has no adapters in its links and no input for
+       the flags, and the gap stays a known issue until a mesh with adapters is built.
+     - ``epoch_held``, and the README's known issue on the drain detection of adapters
