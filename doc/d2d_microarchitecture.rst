@@ -223,10 +223,11 @@ Lane repair
 -----------
 
 Each physical lane has a 3:1 multiplexer that picks local logical lane ``p``, ``p - 1`` or ``p - 2``
-of its group with a 2-bit select register, and an enable register that is low for a lane in the TX
-map. An unused lane at the top of a group selects a logical lane past the group's last, whose input
-is tied low, so it drives 0 as well. The TX lane register loads ``lc_tx_frame ? muxed frame :
-lc_tx_pat`` and resets to 0.
+of its group. Its select is held one-hot in ``GROUP_SPARES + 1`` pick registers, so that the frame
+bit passes one AND-OR gate between the CRC and the TX lane register, and a lane in the TX map has no
+pick set. An unused lane at the top of a group would pick a logical lane past the group's last,
+whose input is tied low, so it drives 0 as well. The TX lane register loads ``lc_tx_frame ? muxed
+frame : lc_tx_pat`` and resets to 0.
 
 The raw lane register loads ``rx_lane`` in every cycle and feeds the controller (``ln_rx_raw``).
 Each logical lane has a 3:1 multiplexer that picks physical lane ``l``, ``l + 1`` or ``l + 2`` of
@@ -234,12 +235,14 @@ its group from the raw register, so ``ln_rx_frame`` is combinational and belongs
 selects are exported (``ln_rx_sel``) for the syndrome's lane mapping.
 
 Both sets of selects are computed from the maps (``lc_tx_map``, ``lc_rx_map``) and loaded on
-``lc_map_load``. Per group the positions of the first two map lanes, ``f1 < f2``, are found by
-isolating the lowest set bits. A TX lane ``p`` gets the count of map lanes below it. An RX logical
-lane ``l`` moves up past the ``s``-th map lane when that lane is at or below ``l + s``, which gives
-0 below ``f1``, 1 while ``l + 1 < f2``, and 2 above. A map never holds more than ``GROUP_SPARES``
-lanes of a group, because the controller fails an attempt with a larger far map. The selects reset
-to the empty maps.
+``lc_map_load``. Per group, level ``s`` of a prefix OR marks the lanes with more than ``s`` map
+lanes at or below them. Level 0 is the prefix OR of the map, level ``s`` the prefix OR of the map
+ANDed with level ``s - 1`` shifted up one lane, and each takes log2(``GROUP_LANES``) gate levels. A
+TX lane ``p`` is shifted by the number of levels set at lane ``p - 1``. An RX logical lane ``l``
+moves up past the ``s``-th map lane when level ``s`` is set at lane ``l + s``. With map lanes
+``f1 < f2`` this gives 0 below ``f1``, 1 while ``l + 1 < f2``, and 2 above. A map never holds more
+than ``GROUP_SPARES`` lanes of a group, because the controller clips a larger far map. The selects
+reset to the empty maps.
 
 Receiver
 --------
