@@ -547,19 +547,25 @@ module bn_d2d_regs (
     end
   end
 
+  // The controller registers an error with the transition that it causes, so the state before it
+  // is the state of the cycle before.
+  reg [LS_W-1:0] er_prev_state_q;
+
   // A new error wins over a clear of its bit. The record follows whenever no kept bit is set, so
   // it reads zero while ERR_STATUS is zero.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      er_prev_state_q <= LS_RESET;
       er_status_q <= {NUM_ERR{1'b0}};
-      er_kind_q   <= {KIND_W{1'b0}};
-      er_state_q  <= {LS_W{1'b0}};
-      er_group_q  <= {LGROUP_W{1'b0}};
+      er_kind_q <= {KIND_W{1'b0}};
+      er_state_q <= {LS_W{1'b0}};
+      er_group_q <= {LGROUP_W{1'b0}};
     end else begin
+      er_prev_state_q <= lc_state;
       er_status_q <= er_kept | lc_err;
       if (er_kept == {NUM_ERR{1'b0}}) begin
         er_kind_q  <= er_first_kind;
-        er_state_q <= er_found ? lc_state : {LS_W{1'b0}};
+        er_state_q <= er_found ? er_prev_state_q : {LS_W{1'b0}};
         er_group_q <= er_found && er_group_kind ? lc_err_group : {LGROUP_W{1'b0}};
       end
     end
@@ -577,12 +583,12 @@ module bn_d2d_regs (
       cn_drop_q  <= {DROP_W{1'b0}};
       cn_clear_q <= 1'b0;
     end else begin
-      cn_event_q[CNT_FRAMES_TX] <= tx_ev_frame;
+      cn_event_q[CNT_FRAMES_TX] <= tx_ev_frame & (lc_state == LS_ACTIVE);
       cn_event_q[CNT_FRAMES_RX] <= rx_ev_good;
       cn_event_q[CNT_FLITS_TX] <= tx_ev_flit;
       cn_event_q[CNT_FLITS_RX] <= rx_ev_flit;
       cn_event_q[CNT_CRC_ERR] <= rx_ev_bad;
-      cn_event_q[CNT_NAK_TX] <= tx_ev_nak;
+      cn_event_q[CNT_NAK_TX] <= tx_ev_nak & (lc_state == LS_ACTIVE);
       cn_event_q[CNT_NAK_RX] <= rx_ev_nak;
       cn_event_q[CNT_REWINDS] <= tx_ev_rewind;
       cn_event_q[CNT_TIMEOUTS] <= tx_ev_timeout;

@@ -65,8 +65,22 @@ module bn_d2d_lanes_chk #(
   assert property (@(negedge clk) !rst_n |-> tx_lane == '0)
   else $error("bn_d2d_lanes_chk: TX lanes driven in reset");
 
+  // lanes of the last cycle, judged from the second cycle after reset on
+  logic [LANES-1:0] rx_lane_q;
+  logic [1:0] live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_lane_q <= '0;
+      live_q <= '0;
+    end else begin
+      rx_lane_q <= rx_lane;
+      live_q <= {live_q[0], 1'b1};
+    end
+  end
+
   a_raw_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 ln_rx_raw == $past(rx_lane))
+  assert property (@(posedge clk) disable iff (!rst_n) live_q[1] |-> ln_rx_raw == rx_lane_q)
   else $error("bn_d2d_lanes_chk: RX lane register is not the lanes of the last cycle");
 
   a_selects_held :
