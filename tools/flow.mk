@@ -13,6 +13,10 @@ elab-home:
 	$(SYNTH) lint $(ELAB_OPTIONS) --top bn_home $(RAM_MODELS:%=--ours %) -f rtl/home/home.f
 	$(SYNTH) lint $(ELAB_OPTIONS) --top bn_home $(HOME_SMALL) $(RAM_MODELS:%=--ours %) -f rtl/home/home.f
 
+elab-d2d:
+	$(SYNTH) lint $(ELAB_OPTIONS) --top bn_d2d $(RAM_MODELS:%=--ours %) -f rtl/d2d/d2d.f
+	$(SYNTH) lint $(ELAB_OPTIONS) --top bn_d2d $(D2D_SMALL) $(RAM_MODELS:%=--ours %) -f rtl/d2d/d2d.f
+
 elab-%:
 	$(SYNTH) lint $(ELAB_OPTIONS) --top bn_noc $(MESH_$*) -f rtl/bn_noc.f
 

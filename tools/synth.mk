@@ -50,3 +50,19 @@ synth-home: $(SLOW_LIB_FILES) $(HOME_MACRO_LIB_FILES)
 	cat $(SYNTH_HOME_DIR)/groups.rpt; \
 	awk '/^worst slack:/ { found = 1; if ($$3 < 0) { print "negative slack"; exit 1 } } \
 	  END { if (!found) { print "missing slack"; exit 1 } }' $(SYNTH_HOME_DIR)/synth.log
+
+# die-to-die adapter, with the TX queue and replay buffer as macros and its units kept
+SYNTH_D2D_DIR = $(BUILD)/synth_d2d
+D2D_MACRO_NAMES := fakeregfile_64x64 fakeram_32x46
+D2D_MACRO_LIB_FILES := $(D2D_MACRO_NAMES:%=$(BUILD)/lib/%.lib)
+SYNTH_D2D_KEEP := bn_reset_sync bn_d2d_txq bn_d2d_tx bn_d2d_lanes bn_d2d_rx bn_d2d_ctl bn_d2d_regs
+
+.PHONY: synth-d2d
+
+synth-d2d: $(SLOW_LIB_FILES) $(D2D_MACRO_LIB_FILES)
+	@printf 'd2d: '; \
+	$(call synthesize_groups,$(SYNTH_D2D_DIR),bn_d2d,,syn/bn_d2d.sdc,rtl/d2d/d2d.f, \
+	  $(SYNTH_D2D_KEEP),,$(D2D_MACRO_LIB_FILES)); \
+	cat $(SYNTH_D2D_DIR)/groups.rpt; \
+	awk '/^worst slack:/ { found = 1; if ($$3 < 0) { print "negative slack"; exit 1 } } \
+	  END { if (!found) { print "missing slack"; exit 1 } }' $(SYNTH_D2D_DIR)/synth.log
