@@ -9,11 +9,19 @@ shift 4
 
 [ -f "$table" ] || printf 'id\tunit\tfile\tkind\told\tnew\ttest\n' > "$table"
 
-# candidate lines: assignments and conditions, no declarations, comments or port lists
+# candidate lines: assignments and conditions, no declarations, comments, port lists or generate
+# conditions (these are fixed at elaboration), and no line that already has a row
 candidates() {
   grep -Hn -E '(<=|=|if \(|case \()' "$@" |
     grep -v -E ':[0-9]+:\s*(//|input|output|wire|reg|localparam|parameter|`|\.|integer|genvar|function|module)' |
-    grep -v -E ':[0-9]+:\s*(end|begin)\s*$' || true
+    grep -v -E ':[0-9]+:\s*(end|begin)\s*$' |
+    grep -v -E 'begin : g_' |
+    while IFS= read -r hit; do
+      file=${hit%%:*}
+      rest=${hit#*:}
+      awk -F'\t' -v file="$file" -v text="${rest#*:}" '$3 == file && $5 == text { found = 1 }
+        END { exit found }' "$table" && printf '%s\n' "$hit"
+    done || true
 }
 
 # control lines decide valid, ready, grant, credit, state or a branch
