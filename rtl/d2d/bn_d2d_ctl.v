@@ -459,7 +459,6 @@ module bn_d2d_ctl (
         if (run) begin
           lc_state_next = LS_TRAIN;
           lc_step_next  = TS_REQ;
-          lc_restart    = 1'b1;
         end
       end
 

@@ -305,26 +305,23 @@ module bn_d2d_tx (
   // F0 register
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_built_f1_q <= 1'b0;
+      tx_built_f1_q  <= 1'b0;
       tx_replay_f1_q <= 1'b0;
-      tx_flit_f1_q <= 1'b0;
-      tx_seq_f1_q <= {SEQ_W{1'b0}};
-      tx_ack_f1_q <= {SEQ_W{1'b0}};
-      tx_nak_f1_q <= 1'b0;
+      tx_flit_f1_q   <= 1'b0;
     end else begin
-      tx_built_f1_q <= run & ~lc_down;
+      tx_built_f1_q  <= run & ~lc_down;
       tx_replay_f1_q <= tx_replay;
-      tx_flit_f1_q <= tx_flit_take;
-      tx_seq_f1_q <= tx_seq_f0;
-      tx_ack_f1_q <= rx_ack_e;
-      // A frame is built in every cycle outside DOWN, so the receiver's registered pulse rides the
-      // frame of its own cycle and needs no pending flag here.
-      tx_nak_f1_q <= rx_nak_req;
+      tx_flit_f1_q   <= tx_flit_take;
     end
   end
 
-  // the body is zero unless a new frame loads it
+  // Frame fields are data and reload in every cycle. The body is zero unless a new frame loads
+  // it. A frame is built in every cycle outside DOWN, so the receiver's registered NAK pulse rides
+  // the frame of its own cycle and needs no pending flag here.
   always @(posedge clk) begin
+    tx_seq_f1_q  <= tx_seq_f0;
+    tx_ack_f1_q  <= rx_ack_e;
+    tx_nak_f1_q  <= rx_nak_req;
     tx_body_f1_q <= tx_body_f0;
   end
 
