@@ -261,7 +261,9 @@ module tb_d2d #(
       end else begin
         if (release_edges[s] < 3) release_edges[s] <= release_edges[s] + 1;
         if (release_edges[s] == 1) begin
-          e2_edge[s] <= cycle;
+          // set before the event, so that a process woken by it reads this edge's count in every
+          // simulator, whichever order it runs in with the cycle counter's update
+          e2_edge[s] = cycle;
           ->started[s];
         end
         if (link_up[s] === 1'b1) been_active[s] <= 1'b1;

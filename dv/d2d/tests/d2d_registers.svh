@@ -34,9 +34,11 @@ task automatic expect_reset_values(int s, string what);  /*verilator no_inline_t
   end
   reg_expect(s, DREG_INFO, info_value(), {what, ": INFO"});
   reg_expect(s, DREG_CTRL, 1 << DCTRL_AUTO_REPAIR, {what, ": CTRL"});
+  // the name is built before the call, because Verilator frees a concatenated argument of a
+  // task that waits while the task still holds it
   for (int t = 0; t < NUM_TIMERS; t++) begin
-    reg_expect(s, TIMER_ADDR[t], geometry.timer_reset[t] & width_mask(TIMER_WIDTH[t]), {
-               what, ": ", TIMER_NAME[t]});
+    string name = {what, ": ", TIMER_NAME[t]};
+    reg_expect(s, TIMER_ADDR[t], geometry.timer_reset[t] & width_mask(TIMER_WIDTH[t]), name);
   end
   reg_expect(s, DREG_ERR_STATUS, 0, {what, ": ERR_STATUS"});
   reg_expect(s, DREG_ERR_INFO, 0, {what, ": ERR_INFO"});
@@ -85,12 +87,12 @@ task automatic test_registers();  /*verilator no_inline_task*/
   for (int s = 0; s < SIDES; s++) begin
     for (int t = 0; t < NUM_TIMERS; t++) begin
       bit [31:0] pattern = 32'ha5c3_96e7;
+      string ones_name = {"registers: ", TIMER_NAME[t], " all ones"};
+      string pattern_name = {"registers: ", TIMER_NAME[t], " pattern"};
       reg_write(s, TIMER_ADDR[t], 32'hffffffff);
-      reg_expect(s, TIMER_ADDR[t], width_mask(TIMER_WIDTH[t]), {
-                 "registers: ", TIMER_NAME[t], " all ones"});
+      reg_expect(s, TIMER_ADDR[t], width_mask(TIMER_WIDTH[t]), ones_name);
       reg_write(s, TIMER_ADDR[t], pattern);
-      reg_expect(s, TIMER_ADDR[t], pattern & width_mask(TIMER_WIDTH[t]), {
-                 "registers: ", TIMER_NAME[t], " pattern"});
+      reg_expect(s, TIMER_ADDR[t], pattern & width_mask(TIMER_WIDTH[t]), pattern_name);
       reg_write(s, TIMER_ADDR[t], geometry.timer_reset[t]);
     end
 

@@ -222,7 +222,7 @@ task automatic test_reset_one(int r);  /*verilator no_inline_task*/
     end
   join
   wait_start(s);
-  start_edge = cycle;
+  start_edge = e2_edge[s];
   reg_read(s, DREG_INFO, info);
   check(info != 0, {what, ": INFO in the survivor's first cycle"});
   check_value({what, ": the survivor's flit offered at E2"}, ports[s].first_send_cycle, start_edge);

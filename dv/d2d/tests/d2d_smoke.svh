@@ -101,7 +101,7 @@ task automatic test_first_cycle();  /*verilator no_inline_task*/
     end
   join
   wait_start(SIDE_A);
-  start_edge = cycle;
+  start_edge = e2_edge[SIDE_A];
   fork
     reg_read(SIDE_A, DREG_INFO, info[SIDE_A]);
     reg_read(SIDE_B, DREG_INFO, info[SIDE_B]);
@@ -137,7 +137,7 @@ task automatic test_first_cycle();  /*verilator no_inline_task*/
     end
   join
   wait_start(SIDE_A);
-  start_edge = cycle;
+  start_edge = e2_edge[SIDE_A];
   fork
     reg_read(SIDE_A, DREG_CNT + 4 * CNT_FLITS_TX, info[SIDE_A]);
     reg_read(SIDE_B, DREG_ERR_STATUS, info[SIDE_B]);
