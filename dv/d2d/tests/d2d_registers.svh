@@ -246,7 +246,9 @@ task automatic test_reg_meet();  /*verilator no_inline_task*/
 
   // A write-1-to-clear of LANE_EXCESS well before the next one leaves it set, well after clears
   // it. Around the error itself either is allowed, because the ports do not show its cycle.
-  for (int offset = -200; offset <= 200; offset += 50) begin
+  // coarse steps, then every cycle close to the error, so that one write meets it in its cycle
+  for (int index = 0; index < 26; index++) begin
+    int offset = index < 9 ? 50 * index - 200 : index - 23;
     bit expect_set = offset < -60;
     bit expect_clear = offset > 60;
     void'(plan_training(SIDE_A));

@@ -22,6 +22,7 @@ module bn_d2d_regs_chk #(
     input logic [2:0] er_state,
     input logic [3:0] er_group,
     input logic cn_clear,
+    input logic [10:0] cn_event,
     input logic [12*32-1:0] cn_count_all
 );
 
@@ -182,7 +183,7 @@ module bn_d2d_regs_chk #(
   c_w1c_meets_error :
   cover property (@(posedge clk) disable iff (!rst_n) write_w1c && (lc_err & pwdata[7:0]) != '0);
   c_clear_meets_event :
-  cover property (@(posedge clk) disable iff (!rst_n) cn_clear ##1 cn_count_all != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) cn_clear && cn_event != '0);
 
 endmodule
 
@@ -220,5 +221,6 @@ bind bn_d2d_regs bn_d2d_regs_chk #(
     .er_state(er_state_q),
     .er_group({{(4 - LGROUP_W) {1'b0}}, er_group_q}),
     .cn_clear(cn_clear),
+    .cn_event(cn_event_q),
     .cn_count_all(cn_count_all)
 );
