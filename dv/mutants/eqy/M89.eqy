@@ -9,6 +9,9 @@ prep -top bn_d2d_regs
 read_verilog -sv -I gate/d2d/include gate/d2d/bn_d2d_regs.v
 prep -top bn_d2d_regs
 
+[partition bn_d2d_regs]
+merge *
+
 [strategy sat]
 use sat
-depth 2
+depth 1
