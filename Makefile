@@ -12,6 +12,9 @@ SLANG := slang -q
 
 HOME_SMALL := -GSETS=2 -GWAYS=2 -GMAX_OUT=1 -GTT_ENTRIES=4 -GTT_BINV_KEEP=1
 SLANG_HOME_SMALL := -G SETS=2 -G WAYS=2 -G MAX_OUT=1 -G TT_ENTRIES=4 -G TT_BINV_KEEP=1
+D2D_SMALL := -GFLIT_W=8 -GSEQ_W=3 -GREPLAY_DEPTH=4 -GTXQ_DEPTH=8 -GLANES=56 -GLANE_GROUPS=2 \
+  -GGROUP_SPARES=2 -GPATTERN_CYCLES=16
+SLANG_D2D_SMALL := $(subst -G,-G ,$(D2D_SMALL))
 RAM_MODELS := $(filter-out +%,$(shell cat dv/ram/ram_models.f))
 
 # slow-corner standard cells of the ASAP7 PDK
@@ -54,6 +57,10 @@ lint:
 	$(VERILATOR_LINT) --top-module bn_home $(HOME_SMALL) -f rtl/home/home.f -f dv/ram/ram_models.f
 	$(SLANG) --top bn_home -f rtl/home/home.f -f rtl/home/home_checkers.f -f dv/ram/ram_models.f
 	$(SLANG) --top bn_home $(SLANG_HOME_SMALL) -f rtl/home/home.f -f rtl/home/home_checkers.f -f dv/ram/ram_models.f
+	$(VERILATOR_LINT) --top-module bn_d2d -f rtl/d2d/d2d.f -f dv/ram/ram_models.f
+	$(VERILATOR_LINT) --top-module bn_d2d $(D2D_SMALL) -f rtl/d2d/d2d.f -f dv/ram/ram_models.f
+	$(SLANG) --top bn_d2d -f rtl/d2d/d2d.f -f rtl/d2d/d2d_checkers.f -f dv/ram/ram_models.f
+	$(SLANG) --top bn_d2d $(SLANG_D2D_SMALL) -f rtl/d2d/d2d.f -f rtl/d2d/d2d_checkers.f -f dv/ram/ram_models.f
 
 lint-mesh:
 	$(VERILATOR_LINT) --top-module bn_noc $(MESH_4x4x4) -f rtl/bn_noc.f
@@ -61,7 +68,7 @@ lint-mesh:
 test:
 	SIM=$(SIM) SIM_CACHE=$(BUILD)/sim_cache JOBS=$(JOBS) bash dv/run_tests.sh $(BUILD)/test
 
-elab: elab-4x4x4 elab-2x2x2 elab-home
+elab: elab-4x4x4 elab-2x2x2 elab-home elab-d2d
 
 synth-router: synth-router-run
 
@@ -72,7 +79,8 @@ $(BUILD)/lib/%.lib:
 
 # units whose mutants run in CI
 MUTANT_UNITS ?= input_unit alloc router planner ni ctrl \
-  home_intake home_tt home_dir home_snoop home_rsp_in home_rsp_out home_mem home_lbuf home_regs
+  home_intake home_tt home_dir home_snoop home_rsp_in home_rsp_out home_mem home_lbuf home_regs \
+  d2d_txq d2d_tx d2d_lanes d2d_rx d2d_ctl d2d_regs
 
 mutants:
 	JOBS=$(JOBS) bash dv/mutants/run.sh $(MUTANT_UNITS)

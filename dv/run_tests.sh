@@ -41,6 +41,12 @@ add_list "$top_list" "" tb_top bn_noc 1 "-f rtl/bn_noc.f" "-f rtl/checkers.f" "-
 add_list dv/home/tests/home_tests.txt home/ tb_home bn_home 1 \
   "-f rtl/home/home.f" "-f rtl/home/home_checkers.f" "-f dv/ram/ram_models.f" "-f dv/home/tb/tb.f"
 
+add_list dv/d2d/link/link_tests.txt d2d_link/ tb_d2d_link bn_d2d 1 \
+  "-f rtl/router/router.f" "-f rtl/d2d/d2d.f" "-f rtl/d2d/d2d_checkers.f" "-f dv/ram/ram_models.f" \
+  "-f dv/d2d/link/link.f"
+add_list dv/d2d/tests/d2d_tests.txt d2d/ tb_d2d bn_d2d 1 \
+  "-f rtl/d2d/d2d.f" "-f rtl/d2d/d2d_checkers.f" "-f dv/ram/ram_models.f" "-f dv/d2d/tb/tb.f"
+
 # unit testbenches: one file list per top module
 for file_list in dv/unit/*/tb_*.f; do
   [[ -e "$file_list" ]] || continue

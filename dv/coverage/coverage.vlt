@@ -8,3 +8,4 @@ coverage_off -file "*dv/*"
 // and their cover points still count
 coverage_off -file "*rtl/checkers/*"
 coverage_off -file "*rtl/home/checkers/*"
+coverage_off -file "*rtl/d2d/checkers/*"

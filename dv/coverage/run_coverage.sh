@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # usage: dv/coverage/run_coverage.sh OUT_DIR
 # JOBS sets the compile and run parallelism, TOP_LIST replaces dv/tests/top_tests.txt, HOME_LIST
-# replaces dv/coverage/home_tests.txt and COVERAGE_OPT sets the C++ optimization of the per-cycle
-# code.
+# replaces dv/coverage/home_tests.txt, D2D_LIST replaces dv/d2d/tests/d2d_tests.txt and
+# COVERAGE_OPT sets the C++ optimization of the per-cycle code.
 set -uo pipefail
 
 out_dir=$1
@@ -13,6 +13,7 @@ build_timeout_s=${BUILD_TIMEOUT:-3600}
 unit_seed=${UNIT_SEED:-1}
 top_list=${TOP_LIST:-dv/tests/top_tests.txt}
 home_list=${HOME_LIST:-dv/coverage/home_tests.txt}
+d2d_list=${D2D_LIST:-dv/d2d/tests/d2d_tests.txt}
 minimum=${COVERAGE_MIN:-90}
 
 mkdir -p "$out_dir/build" "$out_dir/logs" "$out_dir/data"
@@ -38,6 +39,11 @@ top_sources=(-f rtl/bn_noc.f -f rtl/checkers.f -f dv/coverage/cover.f -f dv/tb/t
 home_sources=(
   -Wno-IMPURE -f rtl/home/home.f -f rtl/home/home_checkers.f -f dv/ram/ram_models.f
   -f dv/coverage/cover.f -f dv/home/tb/tb.f
+)
+
+d2d_sources=(
+  -Wno-IMPURE -f rtl/d2d/d2d.f -f rtl/d2d/d2d_checkers.f -f dv/ram/ram_models.f
+  -f dv/coverage/cover.f -f dv/d2d/tb/tb.f
 )
 
 record() {
@@ -139,6 +145,22 @@ else
   done < "$home_list"
 fi
 
+# adapter runs, one build
+d2d_names=()
+d2d_tests=()
+d2d_plusargs=()
+if [[ ! -f "$d2d_list" ]]; then
+  echo "error: $d2d_list is missing" >&2
+  record "$d2d_list" FAIL 0
+else
+  while read -r name seed extra; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    d2d_tests+=("$name")
+    d2d_names+=("d2d/$name/$seed")
+    d2d_plusargs+=("+TEST=$name +SEED=$seed +verilator+seed+$seed $extra")
+  done < "$d2d_list"
+fi
+
 # wait for a free job slot
 slot() {
   while (($(jobs -rp | wc -l) >= jobs_max)); do
@@ -159,6 +181,12 @@ for variant in "${!variant_options[@]}"; do
 done
 mesh_builds=()
 home_build=()
+d2d_build=()
+if ((${#d2d_names[@]} > 0)); then
+  slot
+  build d2d tb_d2d "$jobs_max" "${d2d_sources[@]}" &
+  d2d_build=($!)
+fi
 if ((${#home_names[@]} > 0)); then
   slot
   build home tb_home "$jobs_max" "${home_sources[@]}" &
@@ -187,6 +215,13 @@ for index in "${!top_names[@]}"; do
   # shellcheck disable=SC2086
   run "${top_names[$index]}" "${top_tests[$index]}" "$out_dir/build/${top_variants[$index]}/tb_top" \
     ${top_plusargs[$index]} &
+done
+((${#d2d_build[@]} > 0)) && wait "${d2d_build[@]}" 2> /dev/null
+for index in "${!d2d_names[@]}"; do
+  slot
+  # shellcheck disable=SC2086
+  run "${d2d_names[$index]}" "${d2d_tests[$index]}" "$out_dir/build/d2d/tb_d2d" \
+    ${d2d_plusargs[$index]} &
 done
 ((${#home_build[@]} > 0)) && wait "${home_build[@]}" 2> /dev/null
 for index in "${!home_names[@]}"; do
@@ -218,21 +253,25 @@ verilator_coverage --report summary,hier "$merged" > "$out_dir/report.txt" 2>&1 
 verilator_coverage --annotate "$out_dir/annotated" --annotate-all --annotate-min 1 "$merged" \
   > "$out_dir/logs/annotate.log" 2>&1 || status=1
 
-# The home node is reported apart from the NoC: its points are those whose source is under
-# rtl/home or is its cover module, picked from the merged data by their file key.
+# The home node and the adapter are reported apart from the NoC: their points are those whose
+# source is under rtl/home or rtl/d2d or is their cover module, picked by their file key.
 home_key=$'\x01f\x02[^\x01]*(rtl/home/|dv/coverage/bn_home_cov\\.sv)'
-{
-  head -1 "$merged"
-  grep -a -E -e "$home_key" "$merged"
-} > "$out_dir/home.dat"
-grep -a -v -E -e "$home_key" "$merged" > "$out_dir/noc.dat"
-for part in noc home; do
+d2d_key=$'\x01f\x02[^\x01]*(rtl/d2d/|dv/coverage/bn_d2d_cov\\.sv)'
+for part in home d2d; do
+  key_name=${part}_key
+  {
+    head -1 "$merged"
+    grep -a -E -e "${!key_name}" "$merged"
+  } > "$out_dir/$part.dat"
+done
+grep -a -v -E -e "$home_key" -e "$d2d_key" "$merged" > "$out_dir/noc.dat"
+for part in noc home d2d; do
   verilator_coverage --report summary "$out_dir/$part.dat" > "$out_dir/report_$part.txt" 2>&1 ||
     status=1
 done
 
 # line and branch totals, where coverage.vlt and the RTL's own pragmas set the scope
-for part in noc home; do
+for part in noc home d2d; do
   for kind in line branch; do
     percent=$(sed -n -E "s/^ +$kind +: +([0-9.]+)% .*/\1/p" "$out_dir/report_$part.txt" | head -1)
     if [[ -z "$percent" ]]; then
@@ -250,7 +289,8 @@ done
 {
   echo
   echo "Cover points"
-  for source in dv/coverage/*_cov.sv rtl/checkers/*.sv rtl/home/checkers/*.sv; do
+  for source in dv/coverage/*_cov.sv rtl/checkers/*.sv rtl/home/checkers/*.sv \
+    rtl/d2d/checkers/*.sv; do
     annotated=$out_dir/annotated/$(basename "$source")
     grep -q 'cover property' "$source" || continue
     if [[ ! -f "$annotated" ]]; then
@@ -293,7 +333,14 @@ if ((home_unreached > 0)); then
   echo "error: $home_unreached cover points of the home node are unreached" >&2
   status=1
 fi
-for part in noc home; do
+# every cover point of the adapter must be reached
+d2d_unreached=$(grep -c -E '^unreached +(dv/coverage/bn_d2d_cov|rtl/d2d/)' \
+  "$out_dir/cover_points.txt")
+if ((d2d_unreached > 0)); then
+  echo "error: $d2d_unreached cover points of the adapter are unreached" >&2
+  status=1
+fi
+for part in noc home d2d; do
   echo "$part:"
   grep -E '^ +(line|branch|user) ' "$out_dir/report_$part.txt"
 done | tee -a "$out_dir/report.txt"

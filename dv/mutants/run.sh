@@ -36,7 +36,8 @@ run_mutant() {
     return
   fi
 
-  # unit:NAME runs dv/unit/NAME, top:NAME:SEED one top-level test, home:NAME:SEED one home test
+  # unit:NAME runs dv/unit/NAME, top:NAME:SEED one top-level test, home:NAME:SEED one home test,
+  # d2d:NAME:SEED one adapter test
   local command file_list top
   case $test in
     unit:*)
@@ -61,6 +62,15 @@ run_mutant() {
       file_list=home.f
       top=tb_home
       command="tools/sim.sh home.f tb_home $seed +TEST=$name +SEED=$seed"
+      ;;
+    d2d:*)
+      local rest=${test#d2d:}
+      local name=${rest%%:*} seed=${rest##*:}
+      printf '%s\n' "-f rtl/d2d/d2d.f" "-f rtl/d2d/d2d_checkers.f" "-f dv/ram/ram_models.f" \
+        "-f dv/d2d/tb/tb.f" > "$copy/d2d.f"
+      file_list=d2d.f
+      top=tb_d2d
+      command="tools/sim.sh d2d.f tb_d2d $seed +TEST=$name +SEED=$seed"
       ;;
     *)
       echo "$id $unit NOTEST $test" > "$copy/result"
@@ -109,7 +119,7 @@ for pass in top unit; do
   for row in "${rows[@]}"; do
     IFS=$'\t' read -r id unit file old new test <<< "$row"
     kind=unit
-    [[ $test == top:* || $test == home:* ]] && kind=top
+    [[ $test == top:* || $test == home:* || $test == d2d:* ]] && kind=top
     [[ $kind == "$pass" ]] || continue
     while (($(jobs -rp | wc -l) >= jobs_max)); do wait -n; done
     rm -f "$work/$id/result"
