@@ -73,12 +73,46 @@ acknowledgment per target. It has a memory read and write port and an APB slave.
 Its specification is `doc/home_interface.rst`, with `doc/home_microarchitecture.rst` and
 `doc/home_verification.rst`; the register header is `sw/include/bn_home_regs.h`.
 
+## Die-to-die adapter
+
+`bn_d2d` is the second companion block, usable alone. A pair of adapters carries one link of the
+mesh across a hybrid bond between two dies: each takes one router port's link on its own die and
+drives and receives the bond's lanes. The logic-side ports carry the mesh's link format unchanged,
+so a pair fits any Z link between two `bn_router` ports.
+
+```
+  flit in ──> TX queue ──> sender F0 ──> sender F1 ──> lane mux ──> TX lanes ══ bond ══> RX lanes
+  credit in   (64, RAM)    frame, seq,   CRC           (3:1, map)                         │
+  credit out <─┐           replay RAM                                      inverse mux <──┘
+  flit out  <── receiver: CRC check, sequence check, ACK/NAK, syndrome ──> repair counters
+                link controller: RESET, TRAIN, ACTIVE, FAILED, DOWN; voted channel, PRBS, maps
+                APB ──> registers, error log, counters
+```
+
+- One 176-bit frame per cycle on 184 lanes in four groups with two spares each: the flit, one
+  credit, a 6-bit sequence number, a cumulative ACK, a NAK bit and a CRC-16 whose seed and final
+  inversion make all-zero and all-one frames fail.
+- Go-back-N replay from a 32-entry replay buffer in a one-port RAM, a NAK holdoff, a replay timer
+  and a retrain after repeated rewinds without progress; flits and credits are delivered exactly
+  once and in order.
+- Lane repair by a shift within each group, up to two failed lanes per group, chosen at training
+  from a parallel PRBS check, firmware exclusions and per-lane repair counters fed by the CRC
+  syndrome of single-bit errors; retraining under traffic without a reset.
+- Training on a voted channel that counts a bit only when at most eight lanes dissent, with
+  training words that carry their own CRC, FRESH handling and DOWN after a reset of the far end
+  alone, which returns every credit to the local router.
+- Flit in to flit out and credit in to credit out in 4 cycles, and status flags of the epochs of
+  the flits held, for a mesh that counts them in its drain detection.
+
+Its specification is `doc/d2d_interface.rst`, with `doc/d2d_microarchitecture.rst` and
+`doc/d2d_verification.rst`; the register header is `sw/include/bn_d2d_regs.h`.
+
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | Verilog-2005 RTL, file lists (`bn_noc.f`, `checkers.f`), includes, bound checkers, lint waivers; the home node in `rtl/home` with its own file lists (`home.f`, `home_checkers.f`) |
-| `dv/` | reference model, top-level testbench and tests, unit testbenches, gate-level wrapper, mutants, coverage; the home node's reference model, testbench and mesh system test in `dv/home`, and the RAM macro models in `dv/ram` |
+| `rtl/` | Verilog-2005 RTL, file lists (`bn_noc.f`, `checkers.f`), includes, bound checkers, lint waivers; the home node in `rtl/home` with its own file lists (`home.f`, `home_checkers.f`), and the adapter in `rtl/d2d` with `d2d.f` and `d2d_checkers.f` |
+| `dv/` | reference model, top-level testbench and tests, unit testbenches, gate-level wrapper, mutants, coverage; the home node's reference model, testbench and mesh system test in `dv/home`, the adapter's reference model, standalone testbench and link test in `dv/d2d`, and the RAM macro models in `dv/ram` |
 | `model/` | Murphi models of the drain protocol and of the home node's messages and directory pipeline (`make model`, outside CI) |
 | `formal/` | SymbiYosys jobs and their wrapper modules |
 | `syn/` | synthesis and layout constraints, the layout configuration for the stock OpenROAD flow and the check of its reports |
@@ -95,14 +129,15 @@ target's log, exit status and run time.
 
 | target | what it does | in CI |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped file lists, the home node at its default and a small size | yes |
-| `make test` | every unit testbench and every run of `dv/tests/top_tests.txt`, `dv/home/tests/home_tests.txt` and `dv/home/tests/mesh_tests.txt` on the simulator | yes |
-| `make elab` | synthesis lint of the whole mesh at both sizes and of the home node (no latch, loop, undriven or multiply driven net) | yes |
+| `make lint` | Verilator `-Wall` and slang on the shipped file lists, the home node and the adapter at their default and a small size | yes |
+| `make test` | every unit testbench and every run of `dv/tests/top_tests.txt`, `dv/home/tests/home_tests.txt`, `dv/home/tests/mesh_tests.txt`, `dv/d2d/tests/d2d_tests.txt` and `dv/d2d/link/link_tests.txt` on the simulator | yes |
+| `make elab` | synthesis lint of the whole mesh at both sizes, of the home node and of the adapter at both sizes (no latch, loop, undriven or multiply driven net) | yes |
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test | yes |
 | `make formal` | SymbiYosys proofs of the allocator, one router and the home node at a small size | yes |
-| `make coverage` | line and branch coverage of `rtl/` and the plan's cover points under Verilator, the home node reported apart from the NoC, failing below 90% or, for the home, on an unreached cover point | yes |
+| `make coverage` | line and branch coverage of `rtl/` and the plan's cover points under Verilator, the home node and the adapter reported apart from the NoC, failing below 90% or, for the home and the adapter, on an unreached cover point | yes |
 | `make synth-router` | synthesis of the interior router (node 21) at 2.777 ns against the ASAP7 slow corner | no |
 | `make synth-home` | synthesis of the home node at 2.777 ns against the slow corner, with its RAMs as macros | no |
+| `make synth-d2d` | synthesis of the adapter at 2.777 ns against the slow corner, with its RAMs as macros | no |
 | `make synth` | synthesis of the 4x4x4 mesh, each of the 64 tiles alone and then the top with the tiles as black boxes | no |
 | `make pnr` | layout of the interior router, the whole 2x2x2 mesh and the whole home node under the stock OpenROAD flow, checked by `syn/check_layout.py` | no |
 | `make pnr-noc2_hier`, `make pnr-home_units` | the same layouts of the 2x2x2 mesh and of the home node with the tiles, or the home's units, kept as modules | no |
@@ -139,7 +174,7 @@ All figures below were measured on the release RTL unless the row says otherwise
 | deliberate one-line test bugs | every one caught, proved equivalent or waived (at most two) | 30 rows: 27 caught, 3 proved equivalent, none waived (M22 by the snoop delivery checker) | `make mutants` |
 | proofs on one router | pass | allocator and router flow unbounded, router banks at depth 9, branch marks at depth 8 | `make formal` |
 | proofs on the 2x2x2 mesh | pass | multicast delivery passes at depth 24 (379 s) and with up to four receive stalls at depth 28 (523 s); the drain proof passes at depth 44, the first four cycles in which a switch can happen (439 s), and at depth 68, two sweeps further (338 s); the four reach jobs fail where they must; `noc_drain_deep` is undecided (see known issues) | `make formal-mesh` |
-| line and branch coverage of `rtl/` outside `rtl/home` | at least 90% | 98.9% of line points (3,098 of 3,133) and 99.9% of branch points (4,273 of 4,276), each parameter set counted, at 2x2x2; 51 of 51 cover points | `make coverage` |
+| line and branch coverage of `rtl/` outside `rtl/home` and `rtl/d2d` | at least 90% | 98.9% of line points (3,106 of 3,141) and 99.9% of branch points (4,295 of 4,298), each parameter set counted, at 2x2x2; 51 of 51 cover points. The shared RAM wrapper's 32-deep branch, which the adapter uses, adds 8 line points here (3,098 of 3,133 before) | `make coverage` |
 | CI run | an aim of 30 minutes | 1,479 s with 4 job slots and 2 for coverage, on a clean clone of release 1.1 with an empty HOME on an otherwise idle machine of 8 cores and 24 GB (1,165 s for release 1.0) | `.ci/run` |
 | interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +341.7 ps, 120,215 cells, 17,770 µm² | `make synth-router` |
 | 4x4x4 mesh at 2.777 ns, slow corner | no negative slack | +6.3 ps worst (router of tile 26); every NI +35.8 ps or more, controller +1,112.6 ps, top +473.0 ps; 7,126,534 cells, 1,044,500 µm²; 2,673 s | `make synth` |
@@ -175,6 +210,28 @@ Measured on the release RTL of version 1.1.
 | proofs at 2 sets of 2 ways and 4 entries | pass, bounded proofs with their depth | unbounded: ack count floor, intake room, one lookup per set, wake-up in the cycle after a release, intake queue and snoop sender; bounded at 28 cycles: one active entry per line, acks in before completion; their reach jobs fail where they must and 10 cover states are reached (13 jobs) | `make formal` |
 | longer proofs at the same size | as above | pass: one active entry per line at 32 cycles, with refused requests as well, acks at 32, memory IDs at 32, responses owed at 18; the bound on a READY entry's wait for its lookup is undecided in 1,800 s | `make formal-home` |
 | protocol and pipeline models | no error | both pass: messages in 1,374,983 and 611,676 states, pipeline in 369,982, 109,948 and 202,634 states; the H1 and H2 variants fail as they must | `make model` |
+
+### Die-to-die adapter
+
+Measured on the current RTL of the adapter, with two adapters joined through the standalone
+testbench's bond model at the default size (184 lanes in four groups of two spares, 128-bit flits).
+
+| target | requirement | measured | make target |
+|---|---|---|---|
+| zero-load latency, flit in to flit out | at most 4 cycles | 4 | `make test` (`d2d/latency`) |
+| zero-load latency, credit in to credit out | at most 4 cycles | 4 | `make test` (`d2d/latency`) |
+| throughput per direction, credits returned at once | one flit per cycle | 1.000 each way | `make test` (`d2d/throughput`) |
+| throughput at one corrupted frame in 1,000 | at least 0.95 flits per cycle | 0.988 and 0.987 | `make test` (`d2d/throughput_err`) |
+| recovery after one corrupted frame | in-order delivery within 16 cycles of its arrival | 10 cycles | `make test` (`d2d/recovery`) |
+| traffic after a retrain trigger | within 1,000 cycles, nothing lost, duplicated or reordered | 594 cycles, every flit once and in order | `make test` (`d2d/retrain_time`) |
+| standalone, link and unit tests | all pass | 38 of 38 standalone runs, 9 of 9 link runs (two `bn_router` instances joined on their Z ports) and 6 unit testbenches pass | `make test` |
+| deliberate one-line test bugs M63 to M98 (30 rows; M67, M68, M71, M72, M85 and M88 left the table, see below) | every one caught, proved equivalent or waived (at most two) | 27 caught, 2 proved equivalent (M74, M89), 1 waived (M76, reason in `dv/mutants/waived.txt`); all 30 run in CI | `make mutants` |
+| adapter at 2.777 ns, ASAP7 slow corner | no negative slack | +474.6 ps, 38,482 cells with 7 macros, 6,704 µm² | `make synth-d2d` |
+
+M67, M68 and M88 left the mutant table because they do not build (two stop elaboration, and the
+third turns a loop into one that synthesis cannot end). M71 and M72 left it with their lines, when
+the sender's frame fields in F1 became data registers without reset, and M85 when a restart that
+the reset already covers was removed. M93 to M98 were drawn in their place.
 
 ## Release 1.0
 
@@ -249,3 +306,5 @@ routed home netlist. Each is listed under known issues.
 | The RAM macros have one timing model each | The platform's macros have no corner variants, so the WC and BC analyses of the home node read the same macro timing. |
 | A READY entry's wait for its lookup has no proved bound | `home_core_wake_bound` is undecided within 1,800 s. In simulation `bn_home_tt_chk.a_offer_bound` bounds the candidates that pass an entry over, not the cycles. |
 | The error log's order inside its logging window is not checked | An error may be logged up to 8 cycles after its cause, and within that window the specification leaves the order free, so `err_meet` reads the log back only where two errors, or an error and a clear, are further apart. |
+| A mesh with adapters cannot count their flits in its drain detection | `bn_noc` has no adapters in its vertical links and no input for the adapters' `st_epoch_held` flags. A mesh that places `bn_d2d` pairs in its Z links must OR both ends' flags per epoch into its drain detector (doc/d2d_interface.rst, Status outputs), or a flit held through a retrain can be routed by the new epoch's table. |
+| The adapter's protocol models and closure are not done yet | The Murphi models of the adapter's link messages and replay pointers are not in `make model` yet. The adapter's proofs, its coverage cover points of the verification plan (only the bound checkers' cover points are counted), its layout, its equivalence checks and a gate-level run of its netlist have not been run. |
