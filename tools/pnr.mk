@@ -1,6 +1,6 @@
-# layout of one router, the 2x2x2 mesh and the home node under the stock flow
+# layout of one router, the 2x2x2 mesh, the home node and the adapter under the stock flow
 PNR_BUILD ?= build/pnr
-PNR_DESIGNS ?= router noc2 home
+PNR_DESIGNS ?= router noc2 home d2d
 PNR_CORES ?= 3
 OPENROAD_EXE ?= /usr/local/bin/laypnr
 
@@ -23,6 +23,13 @@ PNR_SDC_home := syn/bn_home.sdc
 PNR_CONFIG_home := syn/config_home.mk
 PNR_MACRO_LIBS_home := $(HOME_MACRO_LIB_FILES)
 
+PNR_TOP_d2d := bn_d2d
+PNR_PARAMETERS_d2d :=
+PNR_FILES_d2d := rtl/d2d/d2d.f
+PNR_SDC_d2d := syn/bn_d2d.sdc
+PNR_CONFIG_d2d := syn/config_d2d.mk
+PNR_MACRO_LIBS_d2d := $(D2D_MACRO_LIB_FILES)
+
 # the 2x2x2 mesh again with each tile a module of its own, for an equivalence check tile by tile
 PNR_VARIANTS ?= noc2_hier
 PNR_NOC2_NODES := 0 1 2 3 4 5 6 7
@@ -37,6 +44,7 @@ PNR_FLOW_OPTIONS_noc2_hier := POST_SYNTH_TCL=$(abspath tools/keep_module_ports.t
 PNR_NETLIST_router := $(PNR_BUILD)/router/bn_router.v
 PNR_NETLIST_noc2 := $(PNR_BUILD)/noc2/bn_noc.v
 PNR_NETLIST_home := $(PNR_BUILD)/home/bn_home.v
+PNR_NETLIST_d2d := $(PNR_BUILD)/d2d/bn_d2d.v
 PNR_NETLIST_noc2_hier := $(PNR_BUILD)/noc2_hier/bn_noc.v
 
 pnr_flow_dir = $(abspath $(PNR_BUILD)/$(1)/flow)
@@ -72,6 +80,7 @@ $(PNR_DESIGNS:%=pnr-synth-%): pnr-synth-%: $(SLOW_LIB_FILES)
 	  $(call synthesize,$(PNR_BUILD)/$*/synth,$(PNR_TOP_$*),$(PNR_PARAMETERS_$*),$(PNR_SDC_$*),$(PNR_FILES_$*)))
 
 pnr-synth-home: $(HOME_MACRO_LIB_FILES)
+pnr-synth-d2d: $(D2D_MACRO_LIB_FILES)
 
 # Each tile is synthesized alone and the top with the tiles as boxes, as in make synth, so that
 # every module of the joined netlist has the synthesis stages that its equivalence check needs.
