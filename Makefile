@@ -34,6 +34,7 @@ include tools/synth.mk
 include tools/pnr.mk
 include tools/signoff.mk
 include tools/eq_noc2_tiles.mk
+include tools/d2d.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 

@@ -305,6 +305,7 @@ module tb_d2d #(
   `include "d2d_review.svh"
   `include "d2d_registers.svh"
   `include "d2d_measure.svh"
+  `include "d2d_gate.svh"
 
   task automatic summary();  /*verilator no_inline_task*/
     longint failed = checks_failed + bn_tb_pkg::errors;
@@ -401,6 +402,7 @@ module tb_d2d #(
       "throughput_err": test_throughput_err();
       "recovery": test_recovery();
       "retrain_time": test_retrain_time();
+      "gate_mix": test_gate_mix();
       default: fail($sformatf("no test named %s", test_name));
     endcase
 
