@@ -224,9 +224,13 @@ testbench's bond model at the default size (184 lanes in four groups of two spar
 | throughput at one corrupted frame in 1,000 | at least 0.95 flits per cycle | 0.988 and 0.987 | `make test` (`d2d/throughput_err`) |
 | recovery after one corrupted frame | in-order delivery within 16 cycles of its arrival | 10 cycles | `make test` (`d2d/recovery`) |
 | traffic after a retrain trigger | within 1,000 cycles, nothing lost, duplicated or reordered | 594 cycles, every flit once and in order | `make test` (`d2d/retrain_time`) |
-| standalone, link and unit tests | all pass | 38 of 38 standalone runs, 9 of 9 link runs (two `bn_router` instances joined on their Z ports) and 6 unit testbenches pass | `make test` |
+| standalone, link and unit tests | all pass | 39 of 39 standalone runs, 9 of 9 link runs (two `bn_router` instances joined on their Z ports) and 6 unit testbenches pass | `make test` |
 | deliberate one-line test bugs M63 to M98 (30 rows; M67, M68, M71, M72, M85 and M88 left the table, see below) | every one caught, proved equivalent or waived (at most two) | 27 caught, 2 proved equivalent (M74, M89), 1 waived (M76, reason in `dv/mutants/waived.txt`); all 30 run in CI | `make mutants` |
 | adapter at 2.777 ns, ASAP7 slow corner | no negative slack | +474.6 ps, 38,482 cells with 7 macros, 6,704 µm² | `make synth-d2d` |
+| layout of the whole adapter with its 7 RAM macros | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 41,457 cells, 52.5% utilization, WC setup +919.2 ps and hold +64.1 ps, BC setup +1,014.1 ps and hold +22.7 ps, 0 DRC violations, 0 unrouted nets, 208 s | `make pnr` (`pnr-d2d`) |
+| layout of the adapter with its units kept as modules | as above | passes: 42,095 cells, 52.4% utilization, WC setup +813.9 ps and hold +64.3 ps, BC setup +994.9 ps and hold +28.9 ps, 0 DRC violations, 0 unrouted nets, 282 s | `make pnr-d2d_units` |
+| equivalence of the routed adapter with its RTL, macros at their pins | proved | proved on the layout that keeps the units as modules: each of the 7 units (2 to 10 s) and the top's wiring with the units as boxes (2 s); the whole synthesized and flat routed netlists are undecided (exit 2 after 1,506 s and 1,531 s of 1,800 s, see known issues) | `make eq-routed-d2d-units`, `make eq-d2d`, `make eq-routed-d2d` |
+| synthesized adapter netlist from X | passes one standalone test, control outputs known after reset | passes `gate_mix` (traffic both ways, one corrupted frame replayed, one retrain that maps out a degrading lane; 111 checks) four-state from X, and every control output is known from the cycle after reset release | `make gate-d2d` |
 
 M67, M68 and M88 left the mutant table because they do not build (two stop elaboration, and the
 third turns a loop into one that synthesis cannot end). M71 and M72 left it with their lines, when
@@ -307,4 +311,6 @@ routed home netlist. Each is listed under known issues.
 | A READY entry's wait for its lookup has no proved bound | `home_core_wake_bound` is undecided within 1,800 s. In simulation `bn_home_tt_chk.a_offer_bound` bounds the candidates that pass an entry over, not the cycles. |
 | The error log's order inside its logging window is not checked | An error may be logged up to 8 cycles after its cause, and within that window the specification leaves the order free, so `err_meet` reads the log back only where two errors, or an error and a clear, are further apart. |
 | A mesh with adapters cannot count their flits in its drain detection | `bn_noc` has no adapters in its vertical links and no input for the adapters' `st_epoch_held` flags. A mesh that places `bn_d2d` pairs in its Z links must OR both ends' flags per epoch into its drain detector (doc/d2d_interface.rst, Status outputs), or a flit held through a retrain can be routed by the new epoch's table. |
-| The adapter's protocol models and closure are not done yet | The Murphi models of the adapter's link messages and replay pointers are not in `make model` yet. The adapter's proofs, its coverage cover points of the verification plan (only the bound checkers' cover points are counted), its layout, its equivalence checks and a gate-level run of its netlist have not been run. |
+| The adapter's protocol models and closure are not done yet | The Murphi models of the adapter's link messages and replay pointers are not in `make model` yet. The adapter's proofs and the cover points of its verification plan are not in CI yet (only the bound checkers' cover points are counted). |
+| The flat adapter netlists are not proved equal to their RTL | `make eq-d2d` and `make eq-routed-d2d` end without an answer (exit 2) after 1,506 s and 1,531 s of an 1,800 s budget, as the home node's did. The layout that keeps the units as modules is proved unit by unit instead, with the control rule on. |
+| The adapter's flat synthesis in `make pnr` has a thin margin | The flat synthesis that starts the layout meets the clock by 1.8 ps (sender, ACK pointer to the rewind flag), while `make synth-d2d`, which keeps the units, gives +474.6 ps and the layout +919.2 ps at WC. |
