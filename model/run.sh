@@ -1,9 +1,9 @@
 #!/bin/sh
 # usage: model/run.sh [MODEL] [CONST=VALUE ...]
-# MODEL is drain, home_msg or home_pipe. Each CONST=VALUE overrides one constant of the model,
-# e.g. model/run.sh drain SWEEPS_NEEDED=1. Without arguments every model runs as committed, and
-# each home model runs a second time in the cut-down configuration that covers what the first
-# leaves out.
+# MODEL is drain, home_msg, home_pipe, d2d_link or d2d_pipe. Each CONST=VALUE overrides one
+# constant of the model, e.g. model/run.sh drain SWEEPS_NEEDED=1. Without arguments every model
+# runs as committed, and each home and die-to-die model runs again in the cut-down configurations
+# that cover what the first leaves out.
 set -eu
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -59,6 +59,13 @@ case "${1:-}" in
     run_model home_pipe home_pipe
     run_model home_pipe home_pipe_free BINV_KEPT=2 MAX_FREE=2 WAY_WAITS=false
     run_model home_pipe home_pipe_full SET0_LINES=4 FAR_LINE=false ENTRY_WAITS=true
+    run_model d2d_link d2d_link
+    run_model d2d_link d2d_link_wrap TRAINING=false TOTAL_FLITS=4
+    run_model d2d_link d2d_link_two TRAINING=false IN_FLIGHT=2
+    run_model d2d_link d2d_link_reset RESETS=true RETRAIN_REWINDS=0
+    run_model d2d_pipe d2d_pipe
+    run_model d2d_pipe d2d_pipe_long WINDOW=16 SEQ_SPACE=32 WINDOW_LIMIT=16 FRAMES=40 ERRORS=3
+    run_model d2d_pipe d2d_pipe_gaps GAPS=true FRAMES=8 ERRORS=2
     ;;
   *=*)
     run_model drain drain "$@"
