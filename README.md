@@ -113,7 +113,7 @@ Its specification is `doc/d2d_interface.rst`, with `doc/d2d_microarchitecture.rs
 |---|---|
 | `rtl/` | Verilog-2005 RTL, file lists (`bn_noc.f`, `checkers.f`), includes, bound checkers, lint waivers; the home node in `rtl/home` with its own file lists (`home.f`, `home_checkers.f`), and the adapter in `rtl/d2d` with `d2d.f` and `d2d_checkers.f` |
 | `dv/` | reference model, top-level testbench and tests, unit testbenches, gate-level wrapper, mutants, coverage; the home node's reference model, testbench and mesh system test in `dv/home`, the adapter's reference model, standalone testbench and link test in `dv/d2d`, and the RAM macro models in `dv/ram` |
-| `model/` | Murphi models of the drain protocol and of the home node's messages and directory pipeline (`make model`, outside CI) |
+| `model/` | Murphi models of the drain protocol, of the home node's messages and directory pipeline, and of the adapter's link messages and replay pointers (`make model`, outside CI) |
 | `formal/` | SymbiYosys jobs and their wrapper modules |
 | `syn/` | synthesis and layout constraints, the layout configuration for the stock OpenROAD flow and the check of its reports |
 | `tools/` | everything specific to the simulator, synthesis, layout and equivalence tools, see `tools/README.rst` |
@@ -148,7 +148,7 @@ target's log, exit status and run time.
 | `make gate-home` | the home node's `gate_mix` on its synthesized netlist in the same way | no |
 | `make formal-mesh` | SymbiYosys proofs on the 2x2x2 mesh | no |
 | `make formal-home` | the home node's proofs that take longer than CI allows | no |
-| `make model` | the drain protocol model and the home node's message and pipeline models | no |
+| `make model` | the drain protocol model, the home node's message and pipeline models and the adapter's link and pointer models | no |
 
 `make synth` works tile by tile because a flat run would hold over 7M cells. Links and sideband
 paths are split at the tile boundary, 30% of the period for the sender's clock-to-output delay and
@@ -311,6 +311,7 @@ routed home netlist. Each is listed under known issues.
 | A READY entry's wait for its lookup has no proved bound | `home_core_wake_bound` is undecided within 1,800 s. In simulation `bn_home_tt_chk.a_offer_bound` bounds the candidates that pass an entry over, not the cycles. |
 | The error log's order inside its logging window is not checked | An error may be logged up to 8 cycles after its cause, and within that window the specification leaves the order free, so `err_meet` reads the log back only where two errors, or an error and a clear, are further apart. |
 | A mesh with adapters cannot count their flits in its drain detection | `bn_noc` has no adapters in its vertical links and no input for the adapters' `st_epoch_held` flags. A mesh that places `bn_d2d` pairs in its Z links must OR both ends' flags per epoch into its drain detector (doc/d2d_interface.rst, Status outputs), or a flit held through a retrain can be routed by the new epoch's table. |
-| The adapter's protocol models and closure are not done yet | The Murphi models of the adapter's link messages and replay pointers are not in `make model` yet. The adapter's proofs and the cover points of its verification plan are not in CI yet (only the bound checkers' cover points are counted). |
+| The adapter's training does not yet follow three rules of its link model | The link model (`model/d2d_link.m`) fails with the training rules that the RTL and the specification have now. A reset end can reach ACTIVE with a surviving end when the survivor joins on the last TREQ that the far end sent before its reset and then receives one FRESH TREQ: the pair is mixed, so the survivor goes on instead of entering DOWN, and the two ends then run with replay state from before the reset (data corruption). A TREQ received in step ACK or PRBS after the far TACK restarts training, which the model shows can repeat for ever after a reset, and a far TACK received in step REQ starts the pattern check, which can cost a failed attempt. The model passes with the rules that step REQ ends only when the last two TREQs agree with the end's own state (both FRESH at a fresh end, both without it at one that has been ACTIVE, DOWN for a FRESH pair at the latter), that TREQs in step ACK and PRBS are ignored, and that a TACK counts only in step ACK or PRBS. |
+| The adapter's proofs and plan cover points are not in CI yet | The proofs of the adapter and the cover points of its verification plan are not in CI yet (only the bound checkers' cover points are counted). |
 | The flat adapter netlists are not proved equal to their RTL | `make eq-d2d` and `make eq-routed-d2d` end without an answer (exit 2) after 1,506 s and 1,531 s of an 1,800 s budget, as the home node's did. The layout that keeps the units as modules is proved unit by unit instead, with the control rule on. |
 | The adapter's flat synthesis in `make pnr` has a thin margin | The flat synthesis that starts the layout meets the clock by 1.8 ps (sender, ACK pointer to the rewind flag), while `make synth-d2d`, which keeps the units, gives +474.6 ps and the layout +919.2 ps at WC. |
