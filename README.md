@@ -230,6 +230,7 @@ testbench's bond model at the default size (184 lanes in four groups of two spar
 | layout of the whole adapter with its 7 RAM macros | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 41,457 cells, 52.5% utilization, WC setup +919.2 ps and hold +64.1 ps, BC setup +1,014.1 ps and hold +22.7 ps, 0 DRC violations, 0 unrouted nets, 208 s | `make pnr` (`pnr-d2d`) |
 | layout of the adapter with its units kept as modules | as above | passes: 42,095 cells, 52.4% utilization, WC setup +813.9 ps and hold +64.3 ps, BC setup +994.9 ps and hold +28.9 ps, 0 DRC violations, 0 unrouted nets, 282 s | `make pnr-d2d_units` |
 | equivalence of the routed adapter with its RTL, macros at their pins | proved | proved on the layout that keeps the units as modules: each of the 7 units (2 to 10 s) and the top's wiring with the units as boxes (2 s); the whole synthesized and flat routed netlists are undecided (exit 2 after 1,506 s and 1,531 s of 1,800 s, see known issues) | `make eq-routed-d2d-units`, `make eq-d2d`, `make eq-routed-d2d` |
+| link message and replay pointer models | no error | both pass: link messages in 664,496, 421,760, 314,605 and 1,261,635 states (training, sequence wrap, two frames in flight, resets), pointers in 512,590, 313,097 and 1,482,116 states; the variants with the earlier training rules, a holdoff of 6 or 8 cycles or a replay timeout of 7 fail as they must | `make model` |
 | synthesized adapter netlist from X | passes one standalone test, control outputs known after reset | passes `gate_mix` (traffic both ways, one corrupted frame replayed, one retrain that maps out a degrading lane; 111 checks) four-state from X, and every control output is known from the cycle after reset release | `make gate-d2d` |
 
 M67, M68 and M88 left the mutant table because they do not build (two stop elaboration, and the
