@@ -165,6 +165,10 @@ Tests
    * - ``rewind_in_rewind``
      - a rewind that starts during a long rewind, from the NAK after the holdoff and from the
        timer
+   * - ``timer_in_rewind``
+     - about 30 frames outstanding with every acknowledgment lost and ``REPLAY_TIMEOUT`` lowered
+       to 8, so that each timer rewind restarts the one in progress; REWINDS equal to TIMEOUTS and
+       to the replay runs on the lanes, nothing lost, duplicated or reordered
    * - ``rewind_limit``
      - ``RETRAIN_REWINDS`` rewinds without progress, REWIND_LIMIT and a retrain, at 0 no retrain
    * - ``window_wrap``
@@ -175,6 +179,10 @@ Tests
        in the queue), then delivery of all of them
    * - ``train_timeout``
      - a far end that stops answering in each step, TRAIN_TIMEOUT per attempt
+   * - ``train_ack_timeout``
+     - ``TRAIN_TIMEOUT`` written below one TACK word once STATUS shows step ACK and restored
+       before step REQ can time out: TRAIN_TIMEOUT and one failed attempt at that end, a PRBS
+       timeout at the far end that never saw the TACK, the link up with the reset value
    * - ``train_map_crc``
      - a MAP word corrupted on more than ``VOTE_DISSENT`` lanes, MAP_CRC
    * - ``train_spare_fail``
@@ -190,6 +198,9 @@ Tests
    * - ``lanes_walk``
      - zero, one and two failed lanes moved over every position of a group, each shift position
        carried by traffic
+   * - ``repair_group3``
+     - one failed lane of each kind at several positions of group 3, in each direction and in
+       both, maps against the model
    * - ``repair_service``
      - two lanes of every group that degrade in service one after the other, each repaired by
        auto-repair while its group has a free spare, on a bond with no failed lane and on one with
@@ -206,6 +217,9 @@ Tests
    * - ``d2_long``
      - a long random run at one corrupted frame in 1,000 with auto-repair on, ``REPAIR_WINDOW``
        4096 and ``REPAIR_THRESHOLD`` 4, and no retrain
+   * - ``active_long``
+     - more than 65,536 cycles ACTIVE under light traffic, full load around the 65,536th cycle,
+       ``TRAIN_TIMEOUT`` at 65535 at one end, no retrain and no rewind
    * - ``d1_treq``
      - data frames whose flits spell the TREQ word on the majority of lanes, no retrain and no
        arming
@@ -239,6 +253,8 @@ Tests
    * - ``registers``
      - every register's reset value, access and fields, lane bits above ``LANES``, and every
        ``pslverr`` case
+   * - ``apb_unaligned``
+     - accesses with ``paddr[1:0]`` not zero at both ends, ``pslverr`` and no effect
    * - ``reg_meet``
      - a CNT_CTRL clear in the cycle of each counter's event, an ERR_STATUS clear in the cycle of a
        new error of the same bit, and two errors in one cycle

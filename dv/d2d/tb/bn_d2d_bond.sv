@@ -77,6 +77,23 @@ module bn_d2d_bond #(
   int kill_left[DIRS][KILL_KINDS];
   int kill_add[DIRS][KILL_KINDS];
 
+  // frames picked by their content: every frame until one with NAK passes, the first idle frame
+  // after a sequenced one, and the first frame with a given sequence number
+  localparam int PICK_NONE = 0;
+  localparam int PICK_UNTIL_NAK = 1;
+  localparam int PICK_IDLE = 2;
+  localparam int PICK_SEQ = 3;
+  bit until_nak[DIRS];
+  bit idle_after_seq[DIRS];
+  int seq_target[DIRS];
+  bit view_until_nak[DIRS];
+  bit view_idle_armed[DIRS];
+  int view_seq_target[DIRS];
+
+  // a lane pattern that training may cut short
+  bit allow_cut[DIRS];
+  longint patterns_cut[DIRS];
+
   // lane maps: physical lane of each logical lane, and the staged map of the next training
   bit [MAX_LANES-1:0] used[DIRS];
   bit [MAX_LANES-1:0] staged_map[DIRS];
@@ -168,6 +185,14 @@ module bn_d2d_bond #(
         kill_left[d][k] = 0;
         kill_add[d][k]  = 0;
       end
+      until_nak[d] = 1'b0;
+      idle_after_seq[d] = 1'b0;
+      seq_target[d] = -1;
+      view_until_nak[d] = 1'b0;
+      view_idle_armed[d] = 1'b0;
+      view_seq_target[d] = -1;
+      allow_cut[d] = 1'b0;
+      patterns_cut[d] = 0;
       for (int i = 0; i < LANES; i++) begin
         degrade_period[d][i] = 0;
         degrade_next[d][i] = 0;
@@ -264,6 +289,31 @@ module bn_d2d_bond #(
     end
   endfunction
 
+  // every frame lost until the first frame with NAK set, which passes
+  function automatic void kill_until_nak(int d);
+    until_nak[d] = 1'b1;
+  endfunction
+
+  // the first idle frame that follows a sequenced frame
+  function automatic void kill_idle_after_burst(int d);
+    idle_after_seq[d] = 1'b1;
+  endfunction
+
+  // the first sequenced frame, new or replayed, that carries sequence number seq
+  function automatic void kill_seq(int d, int seq);
+    seq_target[d] = seq;
+  endfunction
+
+  function automatic bit picks_left(int d);
+    return until_nak[d] || idle_after_seq[d] || seq_target[d] >= 0;
+  endfunction
+
+  // The next lane pattern of direction d may end early, on a cycle in which lane i carries
+  // i mod 2, because its attempt failed or restarted.
+  function automatic void expect_cut(int d);
+    allow_cut[d] = 1'b1;
+  endfunction
+
   // the physical lane that conditional faults flip, or -1 for a random lane in use
   function automatic void aim(int d, int lane, int second = -1);
     target_lane[d] = lane;
@@ -341,9 +391,23 @@ module bn_d2d_bond #(
     return -1;
   endfunction
 
+  // whether a fault picked by content takes the frame on the lanes in this cycle
+  function automatic int pick_match(int d, logic [LANES-1:0] tx);
+    bit is_sequenced;
+    int seq = 0;
+    if (!view_flowing[d]) return PICK_NONE;
+    is_sequenced = tx[view_fv_lane[d]] || tx[view_credit_lane[d]];
+    for (int i = geometry.seq_w - 1; i >= 0; i--) seq = (seq << 1) | int'(tx[view_seq_lane[d][i]]);
+    if (view_until_nak[d] && !tx[view_nak_lane[d]]) return PICK_UNTIL_NAK;
+    if (view_idle_armed[d] && !is_sequenced) return PICK_IDLE;
+    if (view_seq_target[d] >= 0 && is_sequenced && seq == view_seq_target[d]) return PICK_SEQ;
+    return PICK_NONE;
+  endfunction
+
   function automatic logic [LANES-1:0] lanes_out(int d, logic [LANES-1:0] tx, logic [31:0] unused);
     logic [LANES-1:0] value = tx ^ noise_flip[d] ^ invert[d];
     int kind = kill_match(d, tx);
+    if (kind < 0 && pick_match(d, tx) != PICK_NONE) kind = KILL_ANY;
     if (kind == KILL_MAP_WORD) value = ~value;
     else if (kind >= 0) begin
       value[kill_lane[d]] = ~value[kill_lane[d]];
@@ -468,6 +532,13 @@ module bn_d2d_bond #(
     endcase
   endfunction
 
+  // what the lanes carry in the cycle after a cut: lane i carries i mod 2
+  function automatic bit [MAX_LANES-1:0] cut_lanes();
+    bit [MAX_LANES-1:0] value = '0;
+    for (int lane = 0; lane < LANES; lane++) value[lane] = lane % 2;
+    return value;
+  endfunction
+
   function automatic bit [15:0] crc_step(bit [15:0] crc, bit b);
     bit feedback = crc[15] ^ b;
     crc = crc << 1;
@@ -513,6 +584,8 @@ module bn_d2d_bond #(
     logic [LANES-1:0] flips;
     logic [LANES-1:0] opens;
     int kind;
+    int pick;
+    bit last_sequenced;
     int seq;
     bit source_up;
     bit sink_up;
@@ -533,7 +606,19 @@ module bn_d2d_bond #(
           k.frame = geometry.decode(geometry.frame_of(MAX_LANES'(tx), physical_list[d]));
           killed[d].push_back(k);
         end
+      end else begin
+        pick = pick_match(d, tx);
+        if (pick != PICK_NONE) begin
+          killed_t k;
+          k.stamp = cycle;
+          k.frame = geometry.decode(geometry.frame_of(MAX_LANES'(tx), physical_list[d]));
+          killed[d].push_back(k);
+          if (pick == PICK_IDLE) idle_after_seq[d] = 1'b0;
+          if (pick == PICK_SEQ) seq_target[d] = -1;
+        end
       end
+      if (view_until_nak[d] && view_flowing[d] && tx[view_nak_lane[d]]) until_nak[d] = 1'b0;
+      last_sequenced = view_flowing[d] && (tx[view_fv_lane[d]] || tx[view_credit_lane[d]]);
       differ = (tx ^ rx) & used[d][LANES-1:0];
       if (flowing[d] && differ != '0) begin
         corrupted[d]++;
@@ -549,6 +634,11 @@ module bn_d2d_bond #(
       end
 
       // the lane pattern follows the TACK's last bit
+      if (pattern_cycle[d] >= 0 && allow_cut[d] && MAX_LANES'(tx) == cut_lanes()) begin
+        patterns_cut[d]++;
+        allow_cut[d] = 1'b0;
+        pattern_cycle[d] = -1;
+      end
       if (pattern_cycle[d] >= 0) begin
         patterns_checked[d]++;
         if (MAX_LANES'(tx) != geometry.pattern_lanes(pattern_cycle[d])) begin
@@ -593,6 +683,9 @@ module bn_d2d_bond #(
       view_map_kill[d] <= parse_state[d] == P_PAYLOAD && parse_kind[d] == word_kind[d] &&
           parse_index[d] == 3 && kill_left[d][KILL_MAP_WORD] > 0;
       view_second[d] <= second_lane[d];
+      view_until_nak[d] <= until_nak[d];
+      view_idle_armed[d] <= idle_after_seq[d] && last_sequenced;
+      view_seq_target[d] <= seq_target[d];
       view_nak_lane[d] <= physical[d][geometry.nak_bit];
       view_fv_lane[d] <= physical[d][geometry.fv_bit];
       view_credit_lane[d] <= physical[d][geometry.cr_valid_bit];

@@ -306,6 +306,8 @@ module tb_d2d #(
   `include "d2d_registers.svh"
   `include "d2d_measure.svh"
   `include "d2d_gate.svh"
+  `include "d2d_corners.svh"
+  `include "d2d_train_corners.svh"
 
   task automatic summary();  /*verilator no_inline_task*/
     longint failed = checks_failed + bn_tb_pkg::errors;
@@ -403,6 +405,15 @@ module tb_d2d #(
       "recovery": test_recovery();
       "retrain_time": test_retrain_time();
       "gate_mix": test_gate_mix();
+      "train_ack_timeout": test_train_ack_timeout();
+      "treq_late": test_treq_late();
+      "timer_nak": test_timer_nak();
+      "timer_in_rewind": test_timer_in_rewind();
+      "ack_nak": test_ack_nak();
+      "window_wrap": test_window_wrap();
+      "repair_group3": test_repair_group3();
+      "apb_unaligned": test_apb_unaligned();
+      "active_long": test_active_long();
       default: fail($sformatf("no test named %s", test_name));
     endcase
 
