@@ -695,7 +695,7 @@ wait in the TX queue and credits in the pending counts, except in DOWN.
    * - TRAIN
      - TRAIN (REQ)
      - a failed attempt while fewer than ``TRAIN_ATTEMPTS`` attempts in a row have failed, or a
-       TREQ that shows a restart of the far end (not a failed attempt, see Steps)
+       TREQ received in step MAP or READY (not a failed attempt, see Steps)
    * - TRAIN
      - ACTIVE (GUARD)
      - step READY ends
@@ -837,8 +837,8 @@ when the step is entered.
    * - 0
      - REQ
      - TREQ words, back to back, FRESH set while the end has not been ACTIVE since its reset
-     - when at least two TREQs have been sent and two received in this step. A TREQ in progress is
-       completed, and the TACK follows it.
+     - when at least two TREQs have been sent and the last two received agree with the end's own
+       history (see below). A TREQ in progress is completed, and the TACK follows it.
    * - 1
      - ACK
      - one TACK word
@@ -862,17 +862,25 @@ when the step is entered.
      - after 8 cycles, in the ACTIVE state
 
 REQ. TREQs received with a good CRC count, including one that made an ACTIVE end join (see Retrain).
-When the step ends and both of the last two TREQs received in it carry FRESH, an end that has been
-ACTIVE since its reset enters DOWN and logs FAR_RESET. Any other end goes on to ACK. A TACK received
-in REQ is not a TREQ.
+The step can end at the end of a TREQ word once at least two TREQs have been sent and two received.
+If both of the last two TREQs received carry FRESH and the end has been ACTIVE since its reset, it
+enters DOWN and logs FAR_RESET. If both carry FRESH and the end has not been ACTIVE, or neither
+carries FRESH and the end has been ACTIVE, it goes on to ACK. Any other pair (one TREQ with FRESH
+and one without, or two without FRESH at a fresh end) does not end the step, and the end keeps
+sending TREQs until the last two received agree. A surviving end that joins on the last TREQ that
+the far end sent before its reset, and then receives the far end's first FRESH TREQ, therefore does
+not train on with the replay state of before that reset. A TACK received in REQ is not a TREQ and is
+ignored.
 
-ACK and PRBS. The TACK is followed at once by the lane pattern. A far TACK received in step REQ, ACK
-or PRBS starts the check of the far pattern, which follows that TACK's last bit. In steps ACK and
-PRBS, a TREQ received after the far TACK shows that the far end has started again, and training
-restarts at REQ. TREQs received in these steps before the far TACK are the far end's last REQ words
-and are ignored. A TREQ received in step MAP or READY also restarts training at REQ. A restart is
-not a failed attempt. The TREQ that causes it counts as the first TREQ received in the new step
-REQ.
+ACK and PRBS. The TACK is followed at once by the lane pattern. A far TACK received in step ACK or
+PRBS starts the check of the far pattern, which follows that TACK's last bit. TREQs received in
+steps ACK and PRBS are ignored. They are either the far end's last REQ words, sent before it saw
+this end's second TREQ, or the words of a far end that has started again. A restart on them could
+follow the far end's own restart for ever. A far end that starts again during this end's pattern
+check makes that check fail on most lanes, so this end's attempt fails with SPARE_FAIL, or with
+TRAIN_TIMEOUT when the far TACK never came. A TREQ received in step MAP or READY restarts training
+at REQ. Such a restart is not a failed attempt, and the TREQ that causes it counts as the first TREQ
+received in the new step REQ.
 
 MAP. The end computes its RX map from the pattern check (see Lane maps), sends it in one MAP word
 within 16 cycles of entering the step, and takes the payload of the first good MAP word received
@@ -1468,10 +1476,12 @@ Events that meet
      - taken at the next edge
    * - flits arriving in DOWN
      - accepted, dropped, counted in DROPPED, and their credits returned on ``co_credit``
-   * - a far TREQ in step ACK or PRBS before the far TACK
-     - ignored, a last REQ word of the far end
-   * - a far TREQ after the far TACK in step ACK or PRBS, or in step MAP or READY
+   * - a far TREQ in step ACK or PRBS
+     - ignored. A far end that has started again fails this end's pattern check.
+   * - a far TREQ in step MAP or READY
      - training restarts at REQ. This is not a failed attempt, and ATTEMPTS is unchanged.
+   * - two TREQs of which one carries FRESH and the other does not, at the end of step REQ
+     - the step does not end, and TREQs go on until the last two agree with the end's history
    * - a DOWN word received in training
      - the attempt fails with FAR_DOWN. The end does not enter DOWN.
    * - a TACK, MAP or READY word received in a step that does not take it

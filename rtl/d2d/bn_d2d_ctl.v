@@ -230,6 +230,7 @@ module bn_d2d_ctl (
   wire lc_treq_recv_two;
   wire [1:0] lc_fresh_now;
   wire lc_far_reset;
+  wire lc_fresh_match;
   wire lc_far_map_take;
   wire lc_map_crc_fail;
   wire lc_spare_fail;
@@ -383,16 +384,20 @@ module bn_d2d_ctl (
   assign lc_tack_done = tw_last & (tw_type == TW_TACK);
   assign lc_map_done = tw_last & (tw_type == TW_MAP);
 
-  // Trailing TREQs of a far end that is still in REQ arrive before its TACK, so only a TREQ after
-  // the far TACK means that the far end started over.
-  assign lc_treq_restart = lc_treq_rx & (((lc_step_ack | lc_step_prbs) & lc_far_tack_q) |
-      lc_step_map | lc_step_ready);
+  // TREQs in ACK and PRBS are ignored: a far end that is late in REQ still sends them, and a
+  // restart on them can chase the far end's own restart for ever. A far end that did start over
+  // fails this end's pattern check, which then times out.
+  assign lc_treq_restart = lc_treq_rx & (lc_step_map | lc_step_ready);
 
   // REQ ends at the end of a TREQ word, counting that word and a TREQ received in its last cycle
   assign lc_treq_recv_two = (lc_treq_recv_q == TREQ_TWO) |
       ((lc_treq_recv_q == TREQ_ONE) & lc_treq_rx);
   assign lc_fresh_now = lc_treq_rx ? {lc_fresh_q[0], pr_payload[TW_FRESH]} : lc_fresh_q;
   assign lc_far_reset = lc_been_active_q & (&lc_fresh_now);
+
+  // REQ goes on only with two TREQs that agree with this end's own history. A pair that mixes a
+  // TREQ sent before a far reset with one sent after it must not let a survivor train on.
+  assign lc_fresh_match = (lc_fresh_now == {2{~lc_been_active_q}});
 
   // map exchange
   assign lc_far_map_take = (lc_step_prbs | lc_step_map) & lc_map_rx & ~lc_far_map_q;
@@ -405,7 +410,7 @@ module bn_d2d_ctl (
       (lc_far_ready_q | lc_ready_rx) & ~lc_down_rx & ~lc_treq_rx & ~lc_timeout_hit_q;
 
   assign lc_progress = (lc_step_req & lc_treq_done & (lc_treq_sent_q != TREQ_NONE) &
-      lc_treq_recv_two) |
+      lc_treq_recv_two & (lc_far_reset | lc_fresh_match)) |
       (lc_step_ack & lc_tack_done) | (lc_step_prbs & lc_own_pattern_q & lc_far_checked_q) |
       (lc_step_map & (lc_map_sent_q | lc_map_done) & lc_far_map_ok_q) |
       (lc_step_ready & lc_commit_q);
@@ -694,10 +699,10 @@ module bn_d2d_ctl (
     end
   end
 
-  // ACTIVE watch: bad frames in a row from the ACTIVE entry, and lanes at the repair threshold
-  // with a free spare
+  // ACTIVE watch: bad frames in a row after the guard, and lanes at the repair threshold with a
+  // free spare
   always @* begin
-    if (~lc_in_active | rx_good) begin
+    if (~lc_active_q | rx_good) begin
       lc_arm_next = ARM_ZERO;
     end else if (rx_bad & (lc_arm_q != ARM_MAX)) begin
       lc_arm_next = lc_arm_q + 1'b1;
@@ -775,7 +780,7 @@ module bn_d2d_ctl (
   // over from an earlier attempt is ignored because lc_far_tack_q was cleared.
   assign pg_start = lc_step_ack & lc_tack_done;
   assign pg_stop = ~lc_step_prbs;
-  assign pc_start = (lc_step_req | lc_step_ack | lc_step_prbs) & lc_tack_rx & ~lc_far_tack_q;
+  assign pc_start = (lc_step_ack | lc_step_prbs) & lc_tack_rx & ~lc_far_tack_q;
   assign pc_stop = ~lc_in_train | ~lc_far_tack_q;
   assign mp_start = lc_step_prbs & lc_own_pattern_q & lc_far_checked_q;
 

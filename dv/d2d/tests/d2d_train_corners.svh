@@ -213,7 +213,8 @@ task automatic test_treq_late();  /*verilator no_inline_task*/
   end
   deliver_queued(what);
 
-  // B times out in PRBS with TRAIN_TIMEOUT 40; A has seen B's TACK and restarts on B's TREQ
+  // B times out in PRBS with TRAIN_TIMEOUT 40. A ignores B's TREQs in PRBS, finishes its own
+  // pattern, and its check of B's cut pattern fails the attempt with SPARE_FAIL in step MAP.
   what = "treq_late: B times out in PRBS";
   treq_late_start();
   bond.expect_cut(0);
@@ -230,15 +231,17 @@ task automatic test_treq_late();  /*verilator no_inline_task*/
   join
   bring_up(what, 3000);
   $display("%s: end A steps%s", what, trace_text(SIDE_A));
-  check(trace_has(SIDE_A, STEP_PRBS, STEP_REQ), $sformatf(
-        "%s: A did not restart from PRBS, steps%s", what, trace_text(SIDE_A)));
-  check_value({what, ": A's ATTEMPTS while training"}, attempts_seen[SIDE_A], 0);
-  check_value({what, ": patterns of A cut by the restart"}, bond.patterns_cut[0], 1);
+  check(trace_has(SIDE_A, STEP_MAP, STEP_REQ), $sformatf(
+        "%s: A did not fail in MAP, steps%s", what, trace_text(SIDE_A)));
+  check(!trace_has(SIDE_A, STEP_PRBS, STEP_REQ), $sformatf(
+        "%s: A restarted from PRBS on a TREQ, steps%s", what, trace_text(SIDE_A)));
+  check_value({what, ": A's ATTEMPTS while training"}, attempts_seen[SIDE_A], 1);
+  check_value({what, ": patterns of A cut"}, bond.patterns_cut[0], 0);
   check_value({what, ": patterns of B cut by the timeout"}, bond.patterns_cut[1], 1);
   check_value({what, ": A's TACK words"}, bond.words_seen(0, WORD_TACK), 2);
-  expect_counter(SIDE_A, CNT_TRAIN_FAILS, 0, what);
+  expect_counter(SIDE_A, CNT_TRAIN_FAILS, 1, what);
   expect_counter(SIDE_B, CNT_TRAIN_FAILS, 1, what);
-  expect_errors(SIDE_A, 0, 0, what);
+  expect_train_error(SIDE_A, ERR_SPARE_FAIL, what);
   expect_train_error(SIDE_B, ERR_TRAIN_TIMEOUT, what);
   deliver_queued(what);
 
