@@ -312,7 +312,7 @@ routed home netlist. Each is listed under known issues.
 | A READY entry's wait for its lookup has no proved bound | `home_core_wake_bound` is undecided within 1,800 s. In simulation `bn_home_tt_chk.a_offer_bound` bounds the candidates that pass an entry over, not the cycles. |
 | The error log's order inside its logging window is not checked | An error may be logged up to 8 cycles after its cause, and within that window the specification leaves the order free, so `err_meet` reads the log back only where two errors, or an error and a clear, are further apart. |
 | A mesh with adapters cannot count their flits in its drain detection | `bn_noc` has no adapters in its vertical links and no input for the adapters' `st_epoch_held` flags. A mesh that places `bn_d2d` pairs in its Z links must OR both ends' flags per epoch into its drain detector (doc/d2d_interface.rst, Status outputs), or a flit held through a retrain can be routed by the new epoch's table. |
-| The adapter's training does not yet follow three rules of its link model | The link model (`model/d2d_link.m`) fails with the training rules that the RTL and the specification have now. A reset end can reach ACTIVE with a surviving end when the survivor joins on the last TREQ that the far end sent before its reset and then receives one FRESH TREQ: the pair is mixed, so the survivor goes on instead of entering DOWN, and the two ends then run with replay state from before the reset (data corruption). A TREQ received in step ACK or PRBS after the far TACK restarts training, which the model shows can repeat for ever after a reset, and a far TACK received in step REQ starts the pattern check, which can cost a failed attempt. The model passes with the rules that step REQ ends only when the last two TREQs agree with the end's own state (both FRESH at a fresh end, both without it at one that has been ACTIVE, DOWN for a FRESH pair at the latter), that TREQs in step ACK and PRBS are ignored, and that a TACK counts only in step ACK or PRBS. |
+| Two counterexamples of the adapter's link model have no directed test yet | The training now follows the three rules that the link model asks for (step REQ ends only on two TREQs that agree with the end's own history, TREQs in steps ACK and PRBS are ignored, and a far TACK counts only in ACK or PRBS), and `treq_late` checks the second. The mixed FRESH pair after a reset of one end, and a far TACK received in step REQ, are not yet driven by a test of their own. |
 | The adapter's proofs and plan cover points are not in CI yet | The proofs of the adapter and the cover points of its verification plan are not in CI yet (only the bound checkers' cover points are counted). |
 | The flat adapter netlists are not proved equal to their RTL | `make eq-d2d` and `make eq-routed-d2d` end without an answer (exit 2) after 1,506 s and 1,531 s of an 1,800 s budget, as the home node's did. The layout that keeps the units as modules is proved unit by unit instead, with the control rule on. |
 | The adapter's flat synthesis in `make pnr` has a thin margin | The flat synthesis that starts the layout meets the clock by 1.8 ps (sender, ACK pointer to the rewind flag), while `make synth-d2d`, which keeps the units, gives +474.6 ps and the layout +919.2 ps at WC. |
