@@ -250,6 +250,30 @@ Tests
    * - ``ready_lost``
      - the READY words of one end corrupted on more than ``VOTE_DISSENT`` lanes, so that the other
        end alone enters the guard, with the outcome of the specification checked
+   * - ``fresh_mixed``
+     - RETRAIN at B under traffic with ``TRAIN_ARM`` 0 at A, and B reset alone once its first TREQ,
+       without FRESH, is on the lanes, so that A joins on it. It runs three times, with no FRESH
+       TREQ of B corrupted and with the first or the second. A stays in REQ on the mixed pair and
+       enters DOWN with FAR_RESET within one word of the second intact FRESH TREQ, never sends a
+       TACK, delivers nothing more, returns every credit and drops what the model gives. B fails
+       with FAR_DOWN and stays out of ACTIVE until A is reset, and the link is then clean. This is
+       the link model's counterexample with ``FRESH_MUST_MATCH=false``.
+   * - ``tack_in_req``
+     - a retrain at B in which A's second TREQ is corrupted on every lane, so that B stays in REQ
+       while A sends its TACK and pattern. B ignores that TACK, B's REQ step and A's PRBS step time
+       out with one failed attempt each, B sends its only MAP word after A's second TACK, and the
+       link comes up with nothing lost (link model, ``TACK_IN_REQ=true``)
+   * - ``treq_in_pattern``
+     - a retrain at A, which B joins and so leads by about one word. B starts again once while A
+       checks B's pattern (its ``TRAIN_TIMEOUT`` lowered in PRBS) and once in its ACK, so that its
+       first new TREQ reaches A in ACK. A restarts on neither and fails with SPARE_FAIL in group 0,
+       or with TRAIN_TIMEOUT in PRBS. B fails once or twice by timeout, and the link comes up with
+       nothing lost (the link model's livelock with ``TREQ_RESTARTS``)
+   * - ``guard_frame``
+     - B's first READY word corrupted, so that B enters ACTIVE one word before A and A receives
+       good idle frames from its first guard cycle. RETRAIN takes A out of ACTIVE inside its guard
+       and B is reset alone. A has been ACTIVE and enters DOWN with FAR_RESET, and B fails with
+       FAR_DOWN until A is reset (link model, ``BEEN_ACTIVE_AT=1``)
    * - ``registers``
      - every register's reset value, access and fields, lane bits above ``LANES``, and every
        ``pslverr`` case
@@ -261,8 +285,8 @@ Tests
    * - ``latency``, ``throughput``, ``throughput_err``, ``recovery``, ``retrain_time``
      - the measurements below
 
-Each counterexample of the protocol models becomes a directed test named ``cex_`` and the model
-property that it broke.
+Each counterexample of the protocol models becomes a directed test, and the row of that test names
+the model setting that produced it.
 
 Measurements
 ------------

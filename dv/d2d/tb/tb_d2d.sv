@@ -308,6 +308,7 @@ module tb_d2d #(
   `include "d2d_gate.svh"
   `include "d2d_corners.svh"
   `include "d2d_train_corners.svh"
+  `include "d2d_model_cases.svh"
 
   task automatic summary();  /*verilator no_inline_task*/
     longint failed = checks_failed + bn_tb_pkg::errors;
@@ -414,6 +415,10 @@ module tb_d2d #(
       "repair_group3": test_repair_group3();
       "apb_unaligned": test_apb_unaligned();
       "active_long": test_active_long();
+      "fresh_mixed": test_fresh_mixed();
+      "tack_in_req": test_tack_in_req();
+      "treq_in_pattern": test_treq_in_pattern();
+      "guard_frame": test_guard_frame();
       default: fail($sformatf("no test named %s", test_name));
     endcase
 
