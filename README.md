@@ -224,7 +224,7 @@ testbench's bond model at the default size (184 lanes in four groups of two spar
 | throughput at one corrupted frame in 1,000 | at least 0.95 flits per cycle | 0.988 and 0.987 | `make test` (`d2d/throughput_err`) |
 | recovery after one corrupted frame | in-order delivery within 16 cycles of its arrival | 10 cycles | `make test` (`d2d/recovery`) |
 | traffic after a retrain trigger | within 1,000 cycles, nothing lost, duplicated or reordered | 594 cycles, every flit once and in order | `make test` (`d2d/retrain_time`) |
-| standalone, link and unit tests | all pass | 39 of 39 standalone runs, 9 of 9 link runs (two `bn_router` instances joined on their Z ports) and 6 unit testbenches pass | `make test` |
+| standalone, link and unit tests | all pass | 52 of 52 standalone runs, 9 of 9 link runs (two `bn_router` instances joined on their Z ports) and 6 unit testbenches pass | `make test` |
 | deliberate one-line test bugs M63 to M98 (30 rows; M67, M68, M71, M72, M85 and M88 left the table, see below) | every one caught, proved equivalent or waived (at most two) | 27 caught, 2 proved equivalent (M74, M89), 1 waived (M76, reason in `dv/mutants/waived.txt`); all 30 run in CI | `make mutants` |
 | adapter at 2.777 ns, ASAP7 slow corner | no negative slack | +474.6 ps, 38,482 cells with 7 macros, 6,704 µm² | `make synth-d2d` |
 | layout of the whole adapter with its 7 RAM macros | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 41,457 cells, 52.5% utilization, WC setup +919.2 ps and hold +64.1 ps, BC setup +1,014.1 ps and hold +22.7 ps, 0 DRC violations, 0 unrouted nets, 208 s | `make pnr` (`pnr-d2d`) |
@@ -312,7 +312,6 @@ routed home netlist. Each is listed under known issues.
 | A READY entry's wait for its lookup has no proved bound | `home_core_wake_bound` is undecided within 1,800 s. In simulation `bn_home_tt_chk.a_offer_bound` bounds the candidates that pass an entry over, not the cycles. |
 | The error log's order inside its logging window is not checked | An error may be logged up to 8 cycles after its cause, and within that window the specification leaves the order free, so `err_meet` reads the log back only where two errors, or an error and a clear, are further apart. |
 | A mesh with adapters cannot count their flits in its drain detection | `bn_noc` has no adapters in its vertical links and no input for the adapters' `st_epoch_held` flags. A mesh that places `bn_d2d` pairs in its Z links must OR both ends' flags per epoch into its drain detector (doc/d2d_interface.rst, Status outputs), or a flit held through a retrain can be routed by the new epoch's table. |
-| Two counterexamples of the adapter's link model have no directed test yet | The training now follows the three rules that the link model asks for (step REQ ends only on two TREQs that agree with the end's own history, TREQs in steps ACK and PRBS are ignored, and a far TACK counts only in ACK or PRBS), and `treq_late` checks the second. The mixed FRESH pair after a reset of one end, and a far TACK received in step REQ, are not yet driven by a test of their own. |
 | The adapter's proofs and plan cover points are not in CI yet | The proofs of the adapter and the cover points of its verification plan are not in CI yet (only the bound checkers' cover points are counted). |
 | The flat adapter netlists are not proved equal to their RTL | `make eq-d2d` and `make eq-routed-d2d` end without an answer (exit 2) after 1,506 s and 1,531 s of an 1,800 s budget, as the home node's did. The layout that keeps the units as modules is proved unit by unit instead, with the control rule on. |
 | The adapter's flat synthesis in `make pnr` has a thin margin | The flat synthesis that starts the layout meets the clock by 1.8 ps (sender, ACK pointer to the rewind flag), while `make synth-d2d`, which keeps the units, gives +474.6 ps and the layout +919.2 ps at WC. |
