@@ -19,7 +19,8 @@ module bn_d2d_chk (
     tq_drop_credit,
     tq_flit_valid,
     tq_flit_epoch,
-    tx_flit_take
+    tx_flit_take,
+    tq_acc_cnt
 );
 
   parameter int FLIT_W = 128;
@@ -27,6 +28,8 @@ module bn_d2d_chk (
   parameter int LANES = 184;
   parameter int LANE_GROUPS = 4;
   parameter int GROUP_SPARES = 2;
+  parameter int TXQ_DEPTH = 64;
+  parameter int TQ_CNT_W = $clog2(TXQ_DEPTH) + 1;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bn_d2d_defs.vh"
@@ -53,6 +56,7 @@ module bn_d2d_chk (
   input logic tq_flit_valid;
   input logic tq_flit_epoch;
   input logic tx_flit_take;
+  input logic [D2D_NUM_VC*TQ_CNT_W-1:0] tq_acc_cnt;
 
   // Outputs in reset and in the two synchronizer cycles after it. The port reset marks the
   // cycles, because a random start can leave the synchronizer at any value. The first edge in
@@ -157,6 +161,22 @@ module bn_d2d_chk (
     a_credit_owed :
     assert property (@(posedge clk) disable iff (!rs_rst_n) co_credit[vc] |-> owed[vc] > 0)
     else $error("bn_d2d_chk: credit returned on VC %0d with no flit of it accepted", vc);
+
+    // acc is the count of the local router's credits that it does not hold
+    a_acc_owed :
+    assert property (@(posedge clk) disable iff (!rs_rst_n)
+        int'(tq_acc_cnt[vc*TQ_CNT_W+:TQ_CNT_W]) == owed[vc])
+    else
+      $error(
+          "bn_d2d_chk: VC %0d acc %0d, expected %0d",
+          vc,
+          $sampled(
+              tq_acc_cnt[vc*TQ_CNT_W+:TQ_CNT_W]
+          ),
+          $sampled(
+              owed[vc]
+          )
+      );
   end
 
   // flits of each epoch in the TX queue, counted at flit in and at the sender's take
@@ -205,7 +225,8 @@ bind bn_d2d bn_d2d_chk #(
     .SEQ_W(SEQ_W),
     .LANES(LANES),
     .LANE_GROUPS(LANE_GROUPS),
-    .GROUP_SPARES(GROUP_SPARES)
+    .GROUP_SPARES(GROUP_SPARES),
+    .TXQ_DEPTH(TXQ_DEPTH)
 ) u_bn_d2d_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -227,5 +248,6 @@ bind bn_d2d bn_d2d_chk #(
     .tq_drop_credit(tq_drop_credit),
     .tq_flit_valid(tq_flit_valid),
     .tq_flit_epoch(tq_flit_link[LK_EPOCH]),
-    .tx_flit_take(tx_flit_take)
+    .tx_flit_take(tx_flit_take),
+    .tq_acc_cnt(tq_acc_cnt)
 );

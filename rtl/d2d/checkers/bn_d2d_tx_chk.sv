@@ -345,6 +345,20 @@ module bn_d2d_tx_chk #(
         sh_send
     );
 
+  // an acknowledgment outside the window between A and S leaves A where it was
+  logic [SEQ_W-1:0] outstanding;
+  logic ack_outside;
+
+  assign outstanding = tx_send_ptr_q - tx_ack_ptr_q;
+  assign ack_outside = rx_ack_valid && SEQ_W'(rx_ack_seq - tx_ack_ptr_q) >= outstanding;
+
+  a_ack_outside_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_outside && !lc_down |=> tx_ack_ptr_q == $past(
+      tx_ack_ptr_q
+  ))
+  else $error("bn_d2d_tx_chk: acknowledgment outside the window moved A");
+
   a_ack_forward :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 SEQ_W'(tx_ack_ptr_q - $past(
       tx_ack_ptr_q

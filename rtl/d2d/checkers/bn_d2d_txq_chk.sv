@@ -17,6 +17,8 @@ module bn_d2d_txq_chk #(
     input logic lc_down,
     input logic tx_flit_take,
     input logic tx_cr_take,
+    input logic fo_valid,
+    input logic [2:0] fo_vc,
     input logic [7:0] rx_co_credit,
     input logic tq_flit_valid,
     input logic [FLIT_W+12:0] tq_flit_link,
@@ -212,6 +214,38 @@ module bn_d2d_txq_chk #(
         tx_cr_take && tq_cr_vc == vc |-> pend != '0 || (run && ci_credit[vc]))
       else $error("bn_d2d_txq_chk: VC %0d credit taken with none pending", vc);
 
+      // flits delivered less credits taken, and never fewer than the credits pending
+      int   delivered;
+      logic dlv_in;
+      logic dlv_out;
+
+      assign dlv_in  = fo_valid && fo_vc == vc;
+      assign dlv_out = tx_cr_take && tq_cr_vc == vc;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) delivered <= 0;
+        else if (lc_down) delivered <= 0;
+        else delivered <= delivered + int'(dlv_in) - int'(dlv_out);
+      end
+
+      a_dlv_count :
+      assert property (@(posedge clk) disable iff (!rst_n) !down_q |-> int'(dlv) == delivered)
+      else
+        $error(
+            "bn_d2d_txq_chk: VC %0d delivered count %0d, expected %0d",
+            vc,
+            $sampled(
+                dlv
+            ),
+            $sampled(
+                delivered
+            )
+        );
+
+      a_pend_within_dlv :
+      assert property (@(posedge clk) disable iff (!rst_n) !down_q |-> pend <= dlv)
+      else $error("bn_d2d_txq_chk: VC %0d has more credits pending than flits delivered", vc);
+
       c_drop :
       cover property (@(posedge clk) disable iff (!rst_n) tq_drop_credit[vc]);
     end
@@ -239,6 +273,8 @@ bind bn_d2d_txq bn_d2d_txq_chk #(
     .lc_down       (lc_down),
     .tx_flit_take  (tx_flit_take),
     .tx_cr_take    (tx_cr_take),
+    .fo_valid      (fo_valid),
+    .fo_vc         (fo_vc),
     .rx_co_credit  (rx_co_credit),
     .tq_flit_valid (tq_flit_valid),
     .tq_flit_link  (tq_flit_link),
