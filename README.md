@@ -133,7 +133,7 @@ target's log, exit status and run time.
 | `make test` | every unit testbench and every run of `dv/tests/top_tests.txt`, `dv/home/tests/home_tests.txt`, `dv/home/tests/mesh_tests.txt`, `dv/d2d/tests/d2d_tests.txt` and `dv/d2d/link/link_tests.txt` on the simulator | yes |
 | `make elab` | synthesis lint of the whole mesh at both sizes, of the home node and of the adapter at both sizes (no latch, loop, undriven or multiply driven net) | yes |
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test | yes |
-| `make formal` | SymbiYosys proofs of the allocator, one router and the home node at a small size | yes |
+| `make formal` | SymbiYosys proofs of the allocator, one router, the home node and the die-to-die adapter at a small size | yes |
 | `make coverage` | line and branch coverage of `rtl/` and the plan's cover points under Verilator, the home node and the adapter reported apart from the NoC, failing below 90% or, for the home and the adapter, on an unreached cover point | yes |
 | `make synth-router` | synthesis of the interior router (node 21) at 2.777 ns against the ASAP7 slow corner | no |
 | `make synth-home` | synthesis of the home node at 2.777 ns against the slow corner, with its RAMs as macros | no |
@@ -148,6 +148,7 @@ target's log, exit status and run time.
 | `make gate-home` | the home node's `gate_mix` on its synthesized netlist in the same way | no |
 | `make formal-mesh` | SymbiYosys proofs on the 2x2x2 mesh | no |
 | `make formal-home` | the home node's proofs that take longer than CI allows | no |
+| `make formal-d2d` | the die-to-die adapter's proofs that take longer than CI allows | no |
 | `make model` | the drain protocol model, the home node's message and pipeline models and the adapter's link and pointer models | no |
 
 `make synth` works tile by tile because a flat run would hold over 7M cells. Links and sideband
@@ -230,6 +231,8 @@ testbench's bond model at the default size (184 lanes in four groups of two spar
 | layout of the whole adapter with its 7 RAM macros | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 41,457 cells, 52.5% utilization, WC setup +919.2 ps and hold +64.1 ps, BC setup +1,014.1 ps and hold +22.7 ps, 0 DRC violations, 0 unrouted nets, 208 s | `make pnr` (`pnr-d2d`) |
 | layout of the adapter with its units kept as modules | as above | passes: 42,095 cells, 52.4% utilization, WC setup +813.9 ps and hold +64.3 ps, BC setup +994.9 ps and hold +28.9 ps, 0 DRC violations, 0 unrouted nets, 282 s | `make pnr-d2d_units` |
 | equivalence of the routed adapter with its RTL, macros at their pins | proved | proved on the layout that keeps the units as modules: each of the 7 units (2 to 10 s) and the top's wiring with the units as boxes (2 s); the whole synthesized and flat routed netlists are undecided (exit 2 after 1,506 s and 1,531 s of 1,800 s, see known issues) | `make eq-routed-d2d-units`, `make eq-d2d`, `make eq-routed-d2d` |
+| proofs at the small size (8-bit flits, 4-entry replay buffer, 8-entry TX queue) | pass, bounded proofs with their depth | unbounded: exactly-once in-order delivery across corrupting channels, the acknowledgment window and one-port replay buffer, the TX queue's order, bound and credit counts, the frame CRC against up to three flipped bits; bounded: credit conservation across the pair and DOWN after a one-end reset at 16 cycles, delivery within 21 cycles once errors stop at 38; the reach job fails where it must and every cover state is reached (13 jobs, 235 s) | `make formal` |
+| longer proofs at the same size | as above | pass: CRC bursts of up to 16 bits (173 s), the delivery bound at 44 cycles (1,074 s), the pair's credits with flits both ways and the one-end reset at 20 cycles (706 s and 657 s) | `make formal-d2d` |
 | link message and replay pointer models | no error | both pass: link messages in 664,496, 421,760, 314,605 and 1,261,635 states (training, sequence wrap, two frames in flight, resets), pointers in 512,590, 313,097 and 1,482,116 states; the variants with the earlier training rules, a holdoff of 6 or 8 cycles or a replay timeout of 7 fail as they must | `make model` |
 | synthesized adapter netlist from X | passes one standalone test, control outputs known after reset | passes `gate_mix` (traffic both ways, one corrupted frame replayed, one retrain that maps out a degrading lane; 111 checks) four-state from X, and every control output is known from the cycle after reset release | `make gate-d2d` |
 
@@ -312,6 +315,7 @@ routed home netlist. Each is listed under known issues.
 | A READY entry's wait for its lookup has no proved bound | `home_core_wake_bound` is undecided within 1,800 s. In simulation `bn_home_tt_chk.a_offer_bound` bounds the candidates that pass an entry over, not the cycles. |
 | The error log's order inside its logging window is not checked | An error may be logged up to 8 cycles after its cause, and within that window the specification leaves the order free, so `err_meet` reads the log back only where two errors, or an error and a clear, are further apart. |
 | A mesh with adapters cannot count their flits in its drain detection | `bn_noc` has no adapters in its vertical links and no input for the adapters' `st_epoch_held` flags. A mesh that places `bn_d2d` pairs in its Z links must OR both ends' flags per epoch into its drain detector (doc/d2d_interface.rst, Status outputs), or a flit held through a retrain can be routed by the new epoch's table. |
-| The adapter's proofs and plan cover points are not in CI yet | The proofs of the adapter and the cover points of its verification plan are not in CI yet (only the bound checkers' cover points are counted). |
+| The adapter's plan cover points are not in CI yet | The cover points of the adapter's verification plan are not in CI yet (only the bound checkers' cover points are counted). |
+| Some adapter proofs are bounded | Credit conservation across a pair and DOWN after a one-end reset are proved to 16 cycles in CI and 20 in `make formal-d2d`, and delivery after errors stop to 38 and 44 cycles. The link controller, lane repair, registers and repair counters are in no proof, and CRC detection is proved only for up to three flipped bits and bursts of up to 16. |
 | The flat adapter netlists are not proved equal to their RTL | `make eq-d2d` and `make eq-routed-d2d` end without an answer (exit 2) after 1,506 s and 1,531 s of an 1,800 s budget, as the home node's did. The layout that keeps the units as modules is proved unit by unit instead, with the control rule on. |
 | The adapter's flat synthesis in `make pnr` has a thin margin | The flat synthesis that starts the layout meets the clock by 1.8 ps (sender, ACK pointer to the rewind flag), while `make synth-d2d`, which keeps the units, gives +474.6 ps and the layout +919.2 ps at WC. |
