@@ -233,6 +233,7 @@ testbench's bond model at the default size (184 lanes in four groups of two spar
 | equivalence of the routed adapter with its RTL, macros at their pins | proved | proved on the layout that keeps the units as modules: each of the 7 units (2 to 10 s) and the top's wiring with the units as boxes (2 s); the whole synthesized and flat routed netlists are undecided (exit 2 after 1,506 s and 1,531 s of 1,800 s, see known issues) | `make eq-routed-d2d-units`, `make eq-d2d`, `make eq-routed-d2d` |
 | proofs at the small size (8-bit flits, 4-entry replay buffer, 8-entry TX queue) | pass, bounded proofs with their depth | unbounded: exactly-once in-order delivery across corrupting channels, the acknowledgment window and one-port replay buffer, the TX queue's order, bound and credit counts, the frame CRC against up to three flipped bits; bounded: credit conservation across the pair and DOWN after a one-end reset at 16 cycles, delivery within 21 cycles once errors stop at 38; the reach job fails where it must and every cover state is reached (13 jobs, 235 s) | `make formal` |
 | longer proofs at the same size | as above | pass: CRC bursts of up to 16 bits (173 s), the delivery bound at 44 cycles (1,074 s), the pair's credits with flits both ways and the one-end reset at 20 cycles (706 s and 657 s) | `make formal-d2d` |
+| line and branch coverage of `rtl/d2d` | at least 90%, and every cover point of the adapter's plan | 98.2% of line points (480 of 489) and 97.5% of branch points (729 of 748), no exclusion beyond the elaboration-only functions; 121 of 121 cover points of the plan and the bound checkers | `make coverage` |
 | link message and replay pointer models | no error | both pass: link messages in 664,496, 421,760, 314,605 and 1,261,635 states (training, sequence wrap, two frames in flight, resets), pointers in 512,590, 313,097 and 1,482,116 states; the variants with the earlier training rules, a holdoff of 6 or 8 cycles or a replay timeout of 7 fail as they must | `make model` |
 | synthesized adapter netlist from X | passes one standalone test, control outputs known after reset | passes `gate_mix` (traffic both ways, one corrupted frame replayed, one retrain that maps out a degrading lane; 111 checks) four-state from X, and every control output is known from the cycle after reset release | `make gate-d2d` |
 
@@ -315,7 +316,6 @@ routed home netlist. Each is listed under known issues.
 | A READY entry's wait for its lookup has no proved bound | `home_core_wake_bound` is undecided within 1,800 s. In simulation `bn_home_tt_chk.a_offer_bound` bounds the candidates that pass an entry over, not the cycles. |
 | The error log's order inside its logging window is not checked | An error may be logged up to 8 cycles after its cause, and within that window the specification leaves the order free, so `err_meet` reads the log back only where two errors, or an error and a clear, are further apart. |
 | A mesh with adapters cannot count their flits in its drain detection | `bn_noc` has no adapters in its vertical links and no input for the adapters' `st_epoch_held` flags. A mesh that places `bn_d2d` pairs in its Z links must OR both ends' flags per epoch into its drain detector (doc/d2d_interface.rst, Status outputs), or a flit held through a retrain can be routed by the new epoch's table. |
-| The adapter's plan cover points are not in CI yet | The cover points of the adapter's verification plan are not in CI yet (only the bound checkers' cover points are counted). |
 | Some adapter proofs are bounded | Credit conservation across a pair and DOWN after a one-end reset are proved to 16 cycles in CI and 20 in `make formal-d2d`, and delivery after errors stop to 38 and 44 cycles. The link controller, lane repair, registers and repair counters are in no proof, and CRC detection is proved only for up to three flipped bits and bursts of up to 16. |
 | The flat adapter netlists are not proved equal to their RTL | `make eq-d2d` and `make eq-routed-d2d` end without an answer (exit 2) after 1,506 s and 1,531 s of an 1,800 s budget, as the home node's did. The layout that keeps the units as modules is proved unit by unit instead, with the control rule on. |
 | The adapter's flat synthesis in `make pnr` has a thin margin | The flat synthesis that starts the layout meets the clock by 1.8 ps (sender, ACK pointer to the rewind flag), while `make synth-d2d`, which keeps the units, gives +474.6 ps and the layout +919.2 ps at WC. |
