@@ -96,7 +96,7 @@ module bn_d2d_tx (
   reg tx_rewind_q;
   reg [SEQ_W-1:0] tx_replay_ptr_q;
   reg [HOLDOFF_W-1:0] tx_holdoff_q;
-  reg [RTO_W-1:0] tx_timer_q;
+  reg [RTO_W:0] tx_timer_q;
   reg [REWINDS_W-1:0] tx_rewinds_q;
 
   // flits held in the window
@@ -138,11 +138,12 @@ module bn_d2d_tx (
   wire tx_replay_acked = tx_ack_hit & (tx_replay_offset <= tx_ack_offset);
   wire [SEQ_W-1:0] tx_replay_ptr_f0 = tx_replay_acked ? tx_ack_ptr_f0 : tx_replay_ptr_q;
 
-  // rewind triggers, where a timeout or rewind limit of zero never fires
+  // Rewind triggers. A replay timeout of zero stands for the full count, so that a lost NAK is
+  // always recovered, while a rewind limit of zero never fires.
   wire tx_on = run & lc_active & ~lc_down;
   wire tx_nak_trigger = tx_on & rx_nak & (tx_holdoff_q == {HOLDOFF_W{1'b0}});
-  wire tx_timeout = tx_on & (rg_replay_timeout != {RTO_W{1'b0}}) &
-      (tx_timer_q >= rg_replay_timeout);
+  wire [RTO_W:0] tx_timeout_limit = {rg_replay_timeout == {RTO_W{1'b0}}, rg_replay_timeout};
+  wire tx_timeout = tx_on & (tx_timer_q >= tx_timeout_limit);
   wire tx_trigger = tx_nak_trigger | tx_timeout | lc_enter_active;
   wire tx_rewind_start = tx_trigger & (tx_window_f0 != {WIN_W{1'b0}}) & run & ~lc_down;
 
@@ -216,7 +217,7 @@ module bn_d2d_tx (
       tx_rewind_q <= 1'b0;
       tx_replay_ptr_q <= {SEQ_W{1'b0}};
       tx_holdoff_q <= {HOLDOFF_W{1'b0}};
-      tx_timer_q <= {RTO_W{1'b0}};
+      tx_timer_q <= {(RTO_W + 1) {1'b0}};
       tx_rewinds_q <= {REWINDS_W{1'b0}};
       tx_ev_rewind_q <= 1'b0;
       tx_ev_timeout_q <= 1'b0;
@@ -235,9 +236,9 @@ module bn_d2d_tx (
       end
 
       if (tx_timer_clear) begin
-        tx_timer_q <= {RTO_W{1'b0}};
+        tx_timer_q <= {(RTO_W + 1) {1'b0}};
       end else if (lc_active) begin
-        tx_timer_q <= tx_timer_q + {{(RTO_W - 1) {1'b0}}, 1'b1};
+        tx_timer_q <= tx_timer_q + {{RTO_W{1'b0}}, 1'b1};
       end
 
       if (tx_retrain_hit) begin

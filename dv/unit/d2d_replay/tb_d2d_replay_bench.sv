@@ -329,7 +329,7 @@ module tb_d2d_replay_bench #(
 
     on = lc_active && !lc_down;
     nak_trigger = on && rx_nak && m_holdoff == 0;
-    timeout = on && rg_replay_timeout != 0 && m_timer >= int'(rg_replay_timeout);
+    timeout = on && m_timer >= (rg_replay_timeout == 0 ? 1 << RTO_W : int'(rg_replay_timeout));
     trigger = nak_trigger || timeout || lc_enter_active;
     start = trigger && m_window.size() > 0 && !lc_down;
     if (on && rx_nak && m_holdoff != 0 && m_window.size() > 0) cov_nak_ignored++;
@@ -389,7 +389,7 @@ module tb_d2d_replay_bench #(
     if (start || hit || lc_down || count_acked == 0) begin
       m_timer = 0;
     end else if (lc_active) begin
-      m_timer = (m_timer + 1) % (1 << RTO_W);
+      m_timer = m_timer + 1;
     end
 
     rewinds_base = hit ? 0 : m_rewinds;
@@ -758,8 +758,10 @@ module tb_d2d_replay_bench #(
     drain("training");
   endtask
 
-  // registers at zero: no timer, no holdoff, no retrain request
+  // Registers at zero: the longest replay timeout, no holdoff, no retrain request. A NAK lost at
+  // that timeout is still recovered by the timer.
   task automatic phase_zero_registers();
+    int timeouts_before;
     rg_replay_timeout = '0;
     rg_nak_holdoff = '0;
     rg_retrain_rewinds = '0;
@@ -768,6 +770,14 @@ module tb_d2d_replay_bench #(
     burst_rate = 10;
     burst_max = 4;
     steps(1500);
+    fwd_err_rate = 0;
+    drop_nak = 1'b1;
+    steps(40);
+    timeouts_before = cov_timeouts;
+    corrupt_req = 1'b1;
+    steps((1 << RTO_W) + 60);
+    check(cov_timeouts > timeouts_before, "lost NAK at a replay timeout of 0: no replay timeout");
+    drop_nak = 1'b0;
     drain("zero registers");
     default_registers();
   endtask

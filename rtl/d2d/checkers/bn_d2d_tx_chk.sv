@@ -220,6 +220,7 @@ module bn_d2d_tx_chk #(
   logic timeout_due;
   logic retrain_due;
   int stall;
+  int timeout_limit;
   int since_rewind;
   int holdoff_used;
   logic [REWINDS_W-1:0] rewinds;
@@ -258,8 +259,8 @@ module bn_d2d_tx_chk #(
 
   assign holdoff_over = since_rewind >= holdoff_used;
   assign nak_rewind_due = run && lc_active && !lc_down && rx_nak && holdoff_over && sh_window_f0 != 0;
-  assign timeout_due = run && lc_active && !lc_down && rg_replay_timeout != 0 &&
-      stall >= int'(rg_replay_timeout) && sh_window_f0 != 0;
+  assign timeout_limit = rg_replay_timeout == 0 ? 1 << RTO_W : int'(rg_replay_timeout);
+  assign timeout_due = run && lc_active && !lc_down && stall >= timeout_limit && sh_window_f0 != 0;
   assign rewinds_inc = (ack_hit ? '0 : {1'b0, rewinds}) + 1'b1;
   assign retrain_due = tx_rewind_start && rg_retrain_rewinds != 0 &&
       rewinds_inc >= {1'b0, rg_retrain_rewinds};
@@ -463,7 +464,7 @@ module bn_d2d_tx_chk #(
     $error(
         "bn_d2d_tx_chk: replay timer fired after %0d stalled cycles, limit %0d",
         stall,
-        rg_replay_timeout
+        timeout_limit
     );
 
   a_timeout_rewinds :
@@ -472,9 +473,8 @@ module bn_d2d_tx_chk #(
 
   a_stall_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run && lc_active && !lc_down && rg_replay_timeout != 0 && stall >= int'(rg_replay_timeout)
-      |-> tx_timeout)
-  else $error("bn_d2d_tx_chk: %0d cycles without progress, limit %0d", stall, rg_replay_timeout);
+      run && lc_active && !lc_down && stall >= timeout_limit |-> tx_timeout)
+  else $error("bn_d2d_tx_chk: %0d cycles without progress, limit %0d", stall, timeout_limit);
 
   a_enter_rewinds :
   assert property (@(posedge clk) disable iff (!rst_n)
