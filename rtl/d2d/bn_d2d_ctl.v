@@ -591,7 +591,7 @@ module bn_d2d_ctl (
       lc_link_up_q <= (lc_state_next == LS_ACTIVE);
       lc_link_down_q <= (lc_state_next == LS_DOWN);
       lc_commit_q <= lc_commit;
-      lc_break_q <= lc_restart & lc_in_train;
+      lc_break_q <= (lc_restart & lc_in_train) | lc_attempt_fail;
     end
   end
 
@@ -784,9 +784,9 @@ module bn_d2d_ctl (
   assign pc_stop = ~lc_in_train | ~lc_far_tack_q;
   assign mp_start = lc_step_prbs & lc_own_pattern_q & lc_far_checked_q;
 
-  // A restarted attempt cuts the word in flight. One cycle of alternate lanes then gives the far
-  // vote no bit, which resets the far parser, so that it does not read the TREQs that follow as
-  // the rest of the cut word.
+  // A restarted or failed attempt cuts the word in flight. One cycle of alternate lanes then gives
+  // the far vote no bit, which resets the far parser, so that it does not read the TREQs or the
+  // zeros of FAILED that follow as the rest of the cut word.
   assign lc_tx_pat = lc_break_q ? BREAK_PAT : (pg_active & lc_step_prbs) ? pg_window :
       {LANES{tw_bit}};
 

@@ -262,6 +262,7 @@ module tb_d2d_ctl_bench
   int failed_run[2];
   int failed_last_run[2];
   int failed_nonzero[2];
+  int failed_no_break[2];
   int both_active_run;
   int judged_good[2];
   int judged_bad[2];
@@ -303,10 +304,15 @@ module tb_d2d_ctl_bench
       end
       state_q[e] <= rst_n[e] ? lc_state[e] : 3'd0;
 
-      // back-off length and idle lanes, one TX register behind the state
+      // back-off length and idle lanes, one TX register behind the state, after the one cycle of
+      // alternate lanes that cuts the word of the failed attempt
       if (lc_state[e] == S_FAILED) begin
         failed_run[e] <= failed_run[e] + 1;
-        if (state_q[e] == S_FAILED && tx_lane[e] != '0) failed_nonzero[e] <= failed_nonzero[e] + 1;
+        if (state_q[e] == S_FAILED && failed_run[e] == 1) begin
+          if (tx_lane[e] != alternate_lanes()) failed_no_break[e] <= failed_no_break[e] + 1;
+        end else if (state_q[e] == S_FAILED && tx_lane[e] != '0) begin
+          failed_nonzero[e] <= failed_nonzero[e] + 1;
+        end
       end else begin
         if (failed_run[e] != 0) failed_last_run[e] <= failed_run[e];
         failed_run[e] <= 0;
@@ -398,6 +404,13 @@ module tb_d2d_ctl_bench
 
   function automatic int cycles_since(int e, int state);
     return state_cycles[e][state] - state_cycles_mark[e][state];
+  endfunction
+
+  // physical lane i at i mod 2
+  function automatic logic [LANES-1:0] alternate_lanes();
+    logic [LANES-1:0] lanes;
+    for (int lane = 0; lane < LANES; lane++) lanes[lane] = lane % 2;
+    return lanes;
   endfunction
 
   // checks
@@ -778,6 +791,7 @@ module tb_d2d_ctl_bench
     check(failed_last_run[1] == BACKOFF_CYCLES, $sformatf(
           "%s: back-off of %0d cycles", what, failed_last_run[1]));
     check(failed_nonzero[1] == 0, $sformatf("%s: lanes not idle in FAILED", what));
+    check(failed_no_break[1] == 0, $sformatf("%s: no alternate lanes on entering FAILED", what));
     check(int'(lc_attempts[1]) == 0, $sformatf(
           "%s: attempts %0d after back-off", what, lc_attempts[1]));
     clear_faults();
@@ -1487,6 +1501,7 @@ module tb_d2d_ctl_bench
       failed_run[e] = 0;
       failed_last_run[e] = 0;
       failed_nonzero[e] = 0;
+      failed_no_break[e] = 0;
       judged_good[e] = 0;
       judged_bad[e] = 0;
       vote_one[e] = 0;

@@ -87,6 +87,7 @@ module bn_d2d_ctl_chk (
   logic good_q;
   logic treq_q;
   logic [ATTEMPTS_W-1:0] attempts_q;
+  logic [ATTEMPTS_W-1:0] limit_q;
   logic [LANES-1:0] rx_map_q;
   logic [LANES-1:0] tx_map_q;
   logic [LANES-1:0] repaired_q;
@@ -139,6 +140,7 @@ module bn_d2d_ctl_chk (
       good_q <= 1'b0;
       treq_q <= 1'b0;
       attempts_q <= '0;
+      limit_q <= '0;
       rx_map_q <= '0;
       tx_map_q <= '0;
       repaired_q <= '0;
@@ -159,6 +161,7 @@ module bn_d2d_ctl_chk (
       good_q <= rx_good;
       treq_q <= treq_rx;
       attempts_q <= lc_attempts;
+      limit_q <= rg_train_attempts;
       rx_map_q <= lc_rx_map;
       tx_map_q <= lc_tx_map;
       repaired_q <= lc_repaired;
@@ -305,7 +308,7 @@ module bn_d2d_ctl_chk (
   // lane pattern
   a_pattern_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lc_state inside {LS_RESET, LS_FAILED} |-> lc_tx_pat == '0)
+      lc_state inside {LS_RESET, LS_FAILED} && !lc_break |-> lc_tx_pat == '0)
   else $error("bn_d2d_ctl_chk: lanes not idle in state %0d", lc_state);
 
   a_pattern_voted :
@@ -315,11 +318,16 @@ module bn_d2d_ctl_chk (
   else $error("bn_d2d_ctl_chk: lanes differ outside the pattern step");
 
   a_break_after_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_break |-> lc_state == LS_TRAIN &&
-      lc_step == TS_REQ && ($countones(
+  assert property (@(posedge clk) disable iff (!rst_n) lc_break |->
+      ((lc_state == LS_TRAIN && lc_step == TS_REQ) || (state_changed && lc_state == LS_FAILED)) &&
+      ($countones(
       lc_tx_pat
   ) == LANES / 2))
-  else $error("bn_d2d_ctl_chk: break cycle outside a restart at REQ");
+  else $error("bn_d2d_ctl_chk: break cycle outside a restart at REQ or the entry into FAILED");
+
+  a_break_on_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) lc_ev_train_fail |-> lc_break)
+  else $error("bn_d2d_ctl_chk: failed attempt without a break cycle");
 
   // step timer and back-off, against the limits of the previous cycle
   a_step_timeout :
@@ -337,11 +345,17 @@ module bn_d2d_ctl_chk (
       step_count_q >= int'(backoff_q) || treq_q)
   else $error("bn_d2d_ctl_chk: FAILED left after %0d cycles without a far TREQ", step_count_q);
 
-  // attempts, where a limit of 0 never enters FAILED
+  // Attempts, where a limit of 0 never enters FAILED. The limit is the one in force in the cycle
+  // of the failed attempt, so a limit written below the count acts at the next failed attempt.
   a_attempts_bound :
   assert property (@(posedge clk) disable iff (!rst_n) lc_attempts > attempts_q |->
-      (rg_train_attempts == 0 || lc_attempts <= rg_train_attempts) && lc_ev_train_fail)
-  else $error("bn_d2d_ctl_chk: attempts %0d with a limit of %0d", lc_attempts, rg_train_attempts);
+      lc_ev_train_fail && (limit_q == 0 || lc_attempts < limit_q || lc_state == LS_FAILED))
+  else $error("bn_d2d_ctl_chk: attempts %0d with a limit of %0d outside FAILED", lc_attempts, limit_q);
+
+  a_failed_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lc_ev_train_fail && limit_q != 0 && lc_attempts >= limit_q |-> lc_state == LS_FAILED)
+  else $error("bn_d2d_ctl_chk: attempt %0d failed at a limit of %0d outside FAILED", lc_attempts, limit_q);
 
   a_attempts_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) lc_state == LS_ACTIVE |-> lc_attempts == 0)
@@ -349,8 +363,8 @@ module bn_d2d_ctl_chk (
 
   a_failed_at_limit :
   assert property (@(posedge clk) disable iff (!rst_n) state_changed && lc_state == LS_FAILED |->
-      rg_train_attempts != 0 && lc_attempts == rg_train_attempts && lc_err[ERR_LINK_FAILED])
-  else $error("bn_d2d_ctl_chk: FAILED entered after %0d attempts", lc_attempts);
+      lc_ev_train_fail && limit_q != 0 && lc_attempts >= limit_q && lc_err[ERR_LINK_FAILED])
+  else $error("bn_d2d_ctl_chk: FAILED entered after %0d attempts, limit %0d", lc_attempts, limit_q);
 
   // FRESH history and events
   a_been_active :
