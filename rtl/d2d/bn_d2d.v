@@ -207,7 +207,7 @@ module bn_d2d (
   assign st_link_down = lc_link_down;
   assign st_epoch_held = tq_epoch_held | tx_epoch_held;
 
-  bn_reset_sync u_reset_sync (
+  bn_reset_sync_clk u_reset_sync (
       .clk     (clk),
       .rst_n   (rst_n),
       .rs_rst_n(rs_rst_n),
@@ -292,6 +292,7 @@ module bn_d2d (
   ) u_lanes (
       .clk        (clk),
       .rst_n      (rs_rst_n),
+      .run        (rs_run),
       .tx_frame_f1(tx_frame_f1),
       .lc_tx_frame(lc_tx_frame),
       .lc_tx_pat  (lc_tx_pat),

@@ -1,6 +1,7 @@
 module bn_d2d_lanes (
     clk,
     rst_n,
+    run,
     tx_frame_f1,
     lc_tx_frame,
     lc_tx_pat,
@@ -28,6 +29,7 @@ module bn_d2d_lanes (
 
   input clk;
   input rst_n;
+  input run;
 
   // frame and training pattern
   input [FRAME_W-1:0] tx_frame_f1;
@@ -149,9 +151,11 @@ module bn_d2d_lanes (
 
         assign ln_tx_pick_all[PHYS*PICK_W+:PICK_W] = ln_tx_pick_q;
 
-        // 3:1 multiplexer over logical lanes lane, lane-1 and lane-2
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
+        // 3:1 multiplexer over logical lanes lane, lane-1 and lane-2. The lane register has no
+        // asynchronous clear: it is cleared at the edge after the reset asserts, so that the far
+        // die never samples a clear in flight.
+        always @(posedge clk) begin
+          if (!run) begin
             ln_tx_lane_q <= 1'b0;
           end else if (lc_tx_frame) begin
             ln_tx_lane_q <= |(ln_tx_cand & ln_tx_pick_all[PHYS*PICK_W+:PICK_W]);

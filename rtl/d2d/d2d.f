@@ -1,5 +1,5 @@
 +incdir+rtl/d2d/include
-rtl/common/bn_reset_sync.v
+rtl/common/bn_reset_sync_clk.v
 rtl/common/bn_rr_arb.v
 rtl/common/bn_ram_1p.v
 rtl/common/bn_ram_1r1w.v

@@ -60,6 +60,7 @@ module tb_d2d_lanes_bench #(
   ) u_end_a (
       .clk        (clk),
       .rst_n      (rst_n),
+      .run        (rst_n),
       .tx_frame_f1(frame_a),
       .lc_tx_frame(frame_mode),
       .lc_tx_pat  (pat_a),
@@ -82,6 +83,7 @@ module tb_d2d_lanes_bench #(
   ) u_end_b (
       .clk        (clk),
       .rst_n      (rst_n),
+      .run        (rst_n),
       .tx_frame_f1(frame_b),
       .lc_tx_frame(frame_mode),
       .lc_tx_pat  (pat_b),
@@ -301,9 +303,14 @@ module tb_d2d_lanes_bench #(
     sent_pat_b = '0;
   endtask
 
-  // In reset the lanes are zero. Afterwards the selects are those of an empty map, and the
-  // map inputs stay random, so the frames must pass with no lane shifted.
+  // The TX lanes keep their value until the first edge in reset and are zero from it. Afterwards
+  // the selects are those of an empty map, and the map inputs stay random, so the frames must pass
+  // with no lane shifted.
   task automatic apply_reset();
+    logic [LANES-1:0] held_a;
+    logic [LANES-1:0] held_b;
+    held_a = tx_lane_a;
+    held_b = tx_lane_b;
     rst_n = 1'b0;
     set_maps('0, '0);
     map_load = 1'b0;
@@ -315,8 +322,11 @@ module tb_d2d_lanes_bench #(
     rx_lane_a = random_bits();
     rx_lane_b = random_bits();
     #1;
-    check(tx_lane_a === '0 && tx_lane_b === '0, "lanes not zero in reset");
+    check(tx_lane_a === held_a && tx_lane_b === held_b, "lanes changed between clock edges");
     check(raw_a === '0 && raw_b === '0, "raw lanes not zero in reset");
+    @(posedge clk);
+    #1;
+    check(tx_lane_a === '0 && tx_lane_b === '0, "lanes not zero at the first edge in reset");
     @(negedge clk);
     check(tx_lane_a === '0 && tx_lane_b === '0, "lanes not zero in reset");
     history_clear();

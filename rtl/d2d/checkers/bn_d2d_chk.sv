@@ -59,15 +59,33 @@ module bn_d2d_chk (
   input logic [D2D_NUM_VC*TQ_CNT_W-1:0] tq_acc_cnt;
 
   // Outputs in reset and in the two synchronizer cycles after it. The port reset marks the
-  // cycles, because a random start can leave the synchronizer at any value. The first edge in
-  // reset is not judged: a synchronized reset that starts low has no falling edge, and the flops
-  // behind it take their reset values only at that clock edge.
+  // cycles, because a random start can leave the synchronizer at any value. The reset takes two
+  // edges to pass the synchronizer, the router-side outputs are cleared after the second and the
+  // lanes at the third.
   logic quiet;
+  logic ports_quiet;
 
-  assign quiet = tx_lane == '0 && !fo_valid && co_credit == '0 && !pready;
+  assign ports_quiet = !fo_valid && co_credit == '0 && !pready;
+  assign quiet = tx_lane == '0 && ports_quiet;
+
+  a_reset_ports_quiet :
+  assert property (@(posedge clk) !rst_n [* 3] |-> ports_quiet)
+  else
+    $error(
+        "bn_d2d_chk: active in reset: flit out %b, credit out %b, APB ready %b",
+        $sampled(
+            fo_valid
+        ),
+        $sampled(
+            co_credit
+        ),
+        $sampled(
+            pready
+        )
+    );
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> quiet)
+  assert property (@(posedge clk) !rst_n [* 4] |-> quiet)
   else
     $error(
         "bn_d2d_chk: active in reset: lanes %b, flit out %b, credit out %b, APB ready %b",
@@ -86,7 +104,7 @@ module bn_d2d_chk (
     );
 
   a_release_quiet :
-  assert property (@(posedge clk) !rst_n ##1 rst_n |-> quiet ##1 quiet)
+  assert property (@(posedge clk) !rst_n [* 3] ##1 rst_n |-> quiet ##1 quiet)
   else $error("bn_d2d_chk: lanes, flit out, credit out or APB ready active in the reset release");
 
   // link states

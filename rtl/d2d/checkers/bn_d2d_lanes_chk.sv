@@ -59,10 +59,9 @@ module bn_d2d_lanes_chk #(
   ))
   else $error("bn_d2d_lanes_chk: a map with more failed lanes in a group than spares");
 
-  // Lane registers. The reset check is sampled on the falling edge, because at the first rising
-  // edge the registers may still hold their start values.
+  // Lane registers. They are cleared at a clock edge, the first one in reset.
   a_tx_zero_in_reset :
-  assert property (@(negedge clk) !rst_n |-> tx_lane == '0)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> tx_lane == '0)
   else $error("bn_d2d_lanes_chk: TX lanes driven in reset");
 
   // lanes of the last cycle, judged from the second cycle after reset on
