@@ -55,7 +55,7 @@ synth-home: $(SLOW_LIB_FILES) $(HOME_MACRO_LIB_FILES)
 SYNTH_D2D_DIR = $(BUILD)/synth_d2d
 D2D_MACRO_NAMES := fakeregfile_64x64 fakeram_32x46
 D2D_MACRO_LIB_FILES := $(D2D_MACRO_NAMES:%=$(BUILD)/lib/%.lib)
-SYNTH_D2D_KEEP := bn_reset_sync bn_d2d_txq bn_d2d_tx bn_d2d_lanes bn_d2d_rx bn_d2d_ctl bn_d2d_regs
+SYNTH_D2D_KEEP := bn_reset_sync_clk bn_d2d_txq bn_d2d_tx bn_d2d_lanes bn_d2d_rx bn_d2d_ctl bn_d2d_regs
 
 .PHONY: synth-d2d
 
