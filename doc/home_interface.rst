@@ -65,7 +65,9 @@ Ports
 -----
 
 Directions are seen from the home. The agent ports have the names of the node's ports that they
-connect to (``req_rx_*`` to the node's ``req_rx_*`` lane, and so on).
+connect to (``req_rx_*`` to the node's ``req_rx_*`` lane, and so on). Every output changes no
+earlier than 1% of the clock period after the rising edge of ``clk`` at the home's registers
+(27.8 ps at 2.777 ns), and every input must hold its value for at least that long after the edge.
 
 .. list-table::
    :header-rows: 1
@@ -851,9 +853,8 @@ Registers
 
 The APB slave follows AMBA APB3 with 32-bit data and the NoC's APB timing. An access completes at the
 edge at which ``psel``, ``penable`` and ``pready`` are high, and ``pslverr`` is valid then.
-``pready`` may be held low for wait states, and every access completes within 4 cycles of its first
-access-phase cycle. Addresses are byte addresses, and an address with ``paddr[1:0]`` not zero is
-unmapped.
+``pready`` is low for at most three cycles of an access (three wait states). Addresses are byte
+addresses, and an address with ``paddr[1:0]`` not zero is unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -911,9 +912,11 @@ unmapped.
      - [31:0] event counter ``k``, for ``k`` = 0 to 10
 
 Bits not listed read as zero. STATUS counts entries in use including back-invalidations, and the
-intake queue occupancy is the number of requests accepted and not yet taken into an entry. A STATUS
-read shows the state of a cycle no more than 8 cycles before the access started. Writing 1 to a bit of
-ERR_STATUS clears it, and writes to bits above 7 are ignored.
+intake queue occupancy is the number of requests accepted and not yet taken into an entry. A
+request that waits on a busy line, a fully held set or a back-invalidation entry keeps its
+transaction entry, so it counts in the entries in use and not in the intake queue occupancy. A
+STATUS read shows the state of a cycle no more than 8 cycles before the access started. Writing 1
+to a bit of ERR_STATUS clears it, and writes to bits above 7 are ignored.
 
 The following accesses answer ``pslverr`` and change nothing:
 
@@ -960,7 +963,9 @@ Counters
      - 1 per back-invalidation started
    * - 8
      - RETRIES
-     - 1 per wait of a request (busy line, every way held, or no free entry)
+     - 1 per wait of a request on a busy line, on a set whose ways are all held, or on a free
+       entry for its back-invalidation. Requests that wait in the intake queue for a request entry
+       are not counted.
    * - 9
      - MEM_READS
      - 1 per memory read request transfer

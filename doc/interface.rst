@@ -22,7 +22,9 @@ Top-level ports
 ---------------
 
 Agent ports are flat vectors with node ``n`` in lane ``n`` (for a field of width ``W``, bits
-``[n*W +: W]``). ``N`` is the number of nodes.
+``[n*W +: W]``). ``N`` is the number of nodes. Every output changes no earlier than 1% of the clock
+period after the rising edge of ``clk`` at the block's registers (27.8 ps at 2.777 ns), and every
+input must hold its value for at least that long after the edge.
 
 .. list-table::
    :header-rows: 1
@@ -119,6 +121,9 @@ valid and ready are both high. The rules are the usual ones:
   hold a receive ready low for any time, but traffic that needs that port (and an epoch change) waits
   for it.
 * Send readies are low during reset and during an epoch change (see below).
+* No bound is given on how long a send waits for ready while the network is saturated. With an
+  elevator map that serves a partition through few columns, a send can wait more than a thousand
+  cycles.
 
 The data of a line RSP is ``rsp_tx_data[511:0]`` with the line flag high. With the flag low the RSP
 carries no data and ``rsp_tx_data`` is ignored, and ``rsp_rx_data`` of such a message is
@@ -245,8 +250,8 @@ Configuration registers
 -----------------------
 
 The APB slave follows AMBA APB3 with 32-bit data. An access completes at the edge at which
-``psel``, ``penable`` and ``pready`` are high, and ``pslverr`` is valid then. ``pready`` may be held
-low for wait states, and every access completes within 4 cycles of its first access-phase cycle.
+``psel``, ``penable`` and ``pready`` are high, and ``pslverr`` is valid then. ``pready`` is low for
+at most three cycles of an access (three wait states).
 Addresses are byte addresses, and an address with ``paddr[1:0]`` not zero is unmapped.
 
 .. list-table::
@@ -364,10 +369,10 @@ Epoch changes
 A configuration (mode, partitions and elevator map) is changed under traffic by writing the shadow
 registers and then GO. An accepted GO runs these steps:
 
-1. STOP. Within 4 cycles of the GO access, every send ready goes low and stays low until the change
-   ends. Messages accepted before that, including the remaining copies of serial snoops, the phase-1
-   and phase-2 copies of column-partition snoops and the body of line RSPs, are delivered under the
-   old configuration.
+1. STOP. Every send ready is low from the fourth rising edge after the edge at which the GO
+   completes until the change ends. A send accepted at an earlier edge belongs to the old
+   configuration and is delivered under it, including the remaining copies of serial snoops, the
+   phase-1 and phase-2 copies of column-partition snoops and the body of line RSPs.
 2. LOAD. The shadow configuration is copied into every router and NI beside the running one.
 3. DRAIN. The controller waits until the network holds no message of the old configuration,
    counting messages that wait in a receive port for their agent. A stalled receive port therefore
@@ -416,7 +421,8 @@ Meeting events
    * - phase-1 and phase-2 snoops, and snoops of different modes, at one receive port
      - order free
    * - CNT_CTRL clear and a traversal of the same port
-     - the clear wins, the counter reads 0
+     - a flit that leaves the port at or after the edge at which the clear completes is counted, one
+       that left it 8 or more cycles before that edge is not, and one in between may or may not be
    * - ERR_STATUS write-1-to-clear and a new error of that bit
      - the new error wins, the bit stays set, and NODE names the new error's node if the clear
        would have left both bits zero
