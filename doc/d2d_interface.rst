@@ -12,9 +12,9 @@ flit.
 
 The logic-side ports carry the mesh's link format unchanged, so a pair can be placed in any Z link
 between two ``bn_router`` ports, and nothing in the adapter depends on the mesh's RTL. Both dies of
-a stack run on one clock (360 MHz target), and the adapter has one asynchronous reset. The bond's
-drivers, receivers and ESD structures are outside the block. A lane is one bit per clock, registered
-at the sending die (``tx_lane``) and again at the receiving die, so the crossing takes one cycle.
+a stack run on one clock (360 MHz target), and the adapter has one reset. The bond's drivers,
+receivers and ESD structures are outside the block. A lane is one bit per clock, registered at the
+sending die (``tx_lane``) and again at the receiving die, so the crossing takes one cycle.
 
 This document specifies what can be seen at the adapter's ports and registers. It is the reference
 for the testbench and the reference model. The router's side of the link is specified in the
@@ -170,7 +170,7 @@ Directions are seen from the adapter.
    * - ``rst_n``
      - in
      - 1
-     - asynchronous reset, active low
+     - reset, active low, synchronized to ``clk`` inside (see Reset)
    * - ``psel``
      - in
      - 1
@@ -290,7 +290,9 @@ Directions are seen from the adapter.
 
 ``fo_*``, ``co_credit``, ``tx_lane`` and the status outputs come from registers. With ``fo_valid``
 low the other ``fo_*`` fields are unspecified, and with ``fi_valid`` low the ``fi_*`` fields are
-ignored.
+ignored. Every output changes no earlier than 1% of the clock period after the rising edge of
+``clk`` at the adapter's registers (27.8 ps at 2.777 ns), and every input, the lanes included, must
+hold its value for at least that long after the edge.
 
 The link fields of a flit are packed from bit 0 as ``{flit, la, epoch, tail, head, vc}``. This is
 the order in which they travel in a frame and are kept in the TX queue and the replay buffer.
@@ -356,14 +358,24 @@ Reset
 ``rst_n`` resets the whole adapter. The replay state, the TX queue, the lane maps, the repair
 counters, the event counters, the error log and the registers return to their reset values.
 
-``rst_n`` is asserted asynchronously and its release is synchronized. Let E1 and E2 be the first two
-rising edges of ``clk`` at which ``rst_n`` is high. From the falling edge of ``rst_n`` (at power-on,
-from the first rising edge of ``clk`` with ``rst_n`` low) until E2:
+Both the assertion and the release of ``rst_n`` are synchronized to ``clk`` by a two-stage
+synchronizer, so ``tx_lane`` and every register of the adapter change only after rising edges of
+``clk``, even when ``rst_n`` falls between edges. A lane register cleared between edges could hand
+the far die a frame with only some of its ones cleared, which the CRC-16 is not certain to detect.
+``rst_n`` must be held low for at least three rising edges of ``clk``, with ``clk`` running.
 
-* ``tx_lane`` is all zero,
-* ``fo_valid``, ``co_credit``, ``st_link_up``, ``st_link_down`` and ``st_epoch_held`` are zero,
-* ``pready`` is low,
-* flits at flit in and credits at ``ci_credit`` are ignored.
+Let A1 be the first rising edge of ``clk`` at which ``rst_n`` is low, A2 the next edge and A3 the
+one after it, and let E1 and E2 be the first two rising edges at which ``rst_n`` is high. Up to A2
+the adapter runs as usual. It enters reset at A2, and everything that it holds at A2 is lost. From
+A2 until E2:
+
+* ``fo_valid``, ``co_credit``, ``st_link_up``, ``st_link_down`` and ``st_epoch_held`` are zero and
+  ``pready`` is low in every cycle after A2,
+* flits at flit in and credits at ``ci_credit`` are ignored,
+* ``tx_lane`` carries the adapter's last frame, or last training cycle, in the cycle after A2, and
+  is all zero from A3 until training starts after E2.
+
+At power-on these hold from the third rising edge of ``clk`` with ``rst_n`` low.
 
 From the cycle after E2 the adapter runs. A flit or credit presented in that cycle is taken at the
 next edge, and an APB setup phase in that cycle is served. The link state is RESET until the edge
@@ -371,10 +383,10 @@ that ends that cycle, and TRAIN from then on. The first TREQ word starts on ``tx
 cycles of E2.
 
 The router on the same die must leave reset no earlier than the adapter, because flits and credits
-that it sends before the adapter runs are lost. The mesh's routers release their reset through the
-same two-stage synchronizer, so a router and an adapter that share ``rst_n`` meet this rule. An
-adapter is reset together with the router that it connects to, and a reset of one without the other
-is not supported.
+that it sends before the adapter runs are lost. The mesh's routers also leave reset at E2, through
+a two-stage synchronizer of their own, so a router and an adapter that share ``rst_n`` meet this
+rule. An adapter is reset together with the router that it connects to, and a reset of one without
+the other is not supported.
 
 The two ends of a link, with the routers of both dies, are normally reset together. Both ends then
 train from the start, and the flits that a router sends from the first cycle after the release
@@ -596,8 +608,10 @@ A rewind starts for any of these reasons:
 * A NAK from a good frame, while ``n > 0`` and outside the holdoff. For ``NAK_HOLDOFF`` cycles after
   a rewind starts, for any reason, NAKs are ignored.
 * The replay timer. It counts the cycles in which the window is not empty, and restarts from 0 at
-  each progress and at each rewind start. When it reaches ``REPLAY_TIMEOUT``, a rewind starts. A
-  value of 0 turns the timer off.
+  each progress and at each rewind start. When it reaches ``REPLAY_TIMEOUT``, or 65,536 for a value
+  of 0, a rewind starts. A value of 1 to 7 is below the ACK round trip of 8 cycles and rewinds
+  before the first ACK of a frame returns, so delivery stays exactly once and in order, at a lower
+  rate.
 * The end of the ACTIVE guard. The sender rewinds to the oldest unacknowledged frame when it enters
   the ACTIVE state, so frames lost during training are sent again.
 
@@ -653,7 +667,7 @@ Link states
      - sender
    * - 0
      - RESET
-     - zeros
+     - zeros after the last frame (see Reset)
      - off
      - idle frames, not sent
    * - 1
@@ -688,7 +702,7 @@ wait in the TX queue and credits in the pending counts, except in DOWN.
      - when
    * - any
      - RESET
-     - ``rst_n`` low
+     - edge A2 of a reset (see Reset)
    * - RESET
      - TRAIN (REQ)
      - the edge that ends the cycle after E2
@@ -901,8 +915,9 @@ which fail their CRC.
 
 A word in progress when its step ends is completed first. When an attempt fails or restarts, the
 word in progress is cut, and in the next cycle physical lane ``i`` carries ``i mod 2``, so that the
-far vote gives no bit and the far parser drops the cut word. TREQ words follow from the cycle after.
-A step's words otherwise follow the previous step's words with no gap.
+far vote gives no bit and the far parser drops the cut word. TREQ words follow from the cycle after,
+or the zeros of FAILED when the failure enters it. A step's words otherwise follow the previous
+step's words with no gap.
 
 Lane pattern
 ~~~~~~~~~~~~
@@ -954,10 +969,10 @@ An attempt fails when:
 A failed attempt counts in STATUS.ATTEMPTS and in TRAIN_FAILS. While fewer than
 ``TRAIN_ATTEMPTS`` attempts in a row have failed, training restarts at REQ. The
 ``TRAIN_ATTEMPTS``-th failed attempt in a row puts the end into FAILED and logs LINK_FAILED in the
-same cycle as the attempt's own error. A value of 0 never enters FAILED, and ATTEMPTS then stops at
-15. In FAILED the end drives
-zeros on all lanes, and after ``BACKOFF_CYCLES`` cycles it starts training at REQ with ATTEMPTS
-cleared. Reaching ACTIVE also clears ATTEMPTS.
+same cycle as the attempt's own error. Its word in progress is cut as for any failed attempt, and
+after the cycle of ``i mod 2`` the end drives zeros on all lanes in FAILED. After ``BACKOFF_CYCLES``
+cycles it starts training at REQ with ATTEMPTS cleared. A value of 0 never enters FAILED, and
+ATTEMPTS then stops at 15. Reaching ACTIVE also clears ATTEMPTS.
 
 An end in FAILED keeps watching the voted channel. A good TREQ ends the back-off at once, and the end
 starts training at REQ with ATTEMPTS cleared. That TREQ counts as the first of the two that step REQ
@@ -1029,8 +1044,9 @@ state without a reset of its own.
 
 Seen from the surviving end, which has been ACTIVE since its own reset:
 
-1. While the far end is in reset, its lanes are all zero, so each frame fails its CRC. After
-   ``TRAIN_ARM`` of them the end is armed. After its release the far end trains with FRESH set.
+1. Once the far end is in reset, its lanes are all zero after its last frame, so each frame fails
+   its CRC. After ``TRAIN_ARM`` of them the end is armed. After its release the far end trains with
+   FRESH set.
 2. The surviving end joins on the first good TREQ (or receives it in step REQ, if it was training
    already). When step REQ ends with both of the last two TREQs carrying FRESH, it enters DOWN and
    logs FAR_RESET. An end in FAILED joins on the first good TREQ in the same way.
@@ -1047,13 +1063,13 @@ Seen from the surviving end, which has been ACTIVE since its own reset:
 The end leaves DOWN only through a reset of its own, which the system applies together with the
 reset of its die's routers.
 
-Seen from the reset end: during its reset it drives zero lanes and delivers no flit or credit. After
-the release it trains. It has not been ACTIVE since its reset, so it does not enter DOWN, and the
-surviving end's DOWN words fail each of its attempts with FAR_DOWN. After
-``TRAIN_ATTEMPTS`` of them it enters FAILED, backs off, and tries again, until the surviving end is
-reset. Flits that its router sends meanwhile wait in its TX queue, bounded by the router's credits.
-After the surviving end's reset both ends are fresh, train as at a normal bring-up, and the waiting
-flits are delivered.
+Seen from the reset end: during its reset it drives zero lanes after its last frame (see Reset) and
+delivers no flit or credit. After the release it trains. It has not been ACTIVE since its reset, so
+it does not enter DOWN, and the surviving end's DOWN words fail each of its attempts with FAR_DOWN.
+After ``TRAIN_ATTEMPTS`` of them it enters FAILED, backs off, and tries again, until the surviving
+end is reset. Flits that its router sends meanwhile wait in its TX queue, bounded by the router's
+credits. After the surviving end's reset both ends are fresh, train as at a normal bring-up, and the
+waiting flits are delivered.
 
 An end that has not been ACTIVE since its reset does not enter DOWN. If the far end is reset during
 bring-up, the two ends simply train again, and nothing has been exchanged that a reset could put out
@@ -1113,7 +1129,7 @@ outside an access phase is unspecified. An address with ``paddr[1:0]`` not zero 
      - REPLAY_TIMEOUT
      - RW
      - ``REPLAY_TIMEOUT``
-     - [15:0] replay timer limit in cycles
+     - [15:0] replay timer limit in cycles, 0 for 65,536
    * - 0x010
      - NAK_HOLDOFF
      - RW
@@ -1342,7 +1358,9 @@ Counters
 --------
 
 The twelve event counters are 32 bits wide and saturate at 0xFFFFFFFF. A CNT_CTRL clear and an
-event in one cycle give 0.
+event in one cycle give 0. FRAMES_TX and NAK_TX count a frame by the cycle in which it is built. The
+frame built in the last ACTIVE cycle is on ``tx_lane`` in the first cycle after ``st_link_up``
+falls, and it is counted.
 
 .. list-table::
    :header-rows: 1
@@ -1352,7 +1370,7 @@ event in one cycle give 0.
      - adds one per
    * - 0
      - FRAMES_TX
-     - frame sent on the lanes, in the ACTIVE state including the guard, idle frames included
+     - frame built in the ACTIVE state and sent on the lanes, guard and idle frames included
    * - 1
      - FRAMES_RX
      - good frame received, idle frames and duplicates included
@@ -1367,7 +1385,7 @@ event in one cycle give 0.
      - bad frame received while the receiver is enabled
    * - 5
      - NAK_TX
-     - frame sent on the lanes with NAK set
+     - frame built in the ACTIVE state and sent on the lanes with NAK set
    * - 6
      - NAK_RX
      - good frame received with NAK set, whether or not it starts a rewind

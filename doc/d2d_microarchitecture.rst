@@ -8,7 +8,9 @@ receive side the lane repair unit registers the raw lanes and shifts them back o
 lanes, and the receiver checks and delivers in one stage. The link controller owns the lanes outside
 the ACTIVE state. It drives the training words and the lane pattern, and reads the raw lanes through
 its vote. The registers unit holds the APB slave. The block runs from one clock (2.777 ns at the
-ASAP7 slow corner) and one active-low asynchronous reset, released through ``bn_reset_sync``.
+ASAP7 slow corner) and one active-low reset. The common wrapper ``bn_reset_sync_clk`` synchronizes
+both its assertion and its release with two flops that take ``rst_n`` as data, so the internal
+reset changes only after rising edges of ``clk``.
 
 .. code-block:: text
 
@@ -187,8 +189,9 @@ live bit is set when the entry is written and cleared when an ACK passes it. ``t
 the OR over live entries of each epoch. In the first DOWN cycle ``tx_ev_drop`` is the number of live
 entries with a flit, and every live bit clears with ``A`` set to ``S``.
 
-The holdoff counter, the replay timer and the rewind count hold while ``lc_active`` is low, and a
-rewind in progress ends. A rewind ends when ``R`` reaches ``S``.
+The replay timer has one bit more than ``rg_replay_timeout``, and a register value of 0 is compared
+as 65,536. The holdoff counter, the replay timer and the rewind count hold while ``lc_active`` is
+low, and a rewind in progress ends. A rewind ends when ``R`` reaches ``S``.
 ``tx_retrain_req`` pulses when the rewind count reaches ``rg_retrain_rewinds``.
 
 TX queue
@@ -227,7 +230,8 @@ of its group. Its select is held one-hot in ``GROUP_SPARES + 1`` pick registers,
 bit passes one AND-OR gate between the CRC and the TX lane register, and a lane in the TX map has no
 pick set. An unused lane at the top of a group would pick a logical lane past the group's last,
 whose input is tied low, so it drives 0 as well. The TX lane register loads ``lc_tx_frame ? muxed
-frame : lc_tx_pat`` and resets to 0.
+frame : lc_tx_pat``. It has no reset of its own and is cleared at the clock edge after the
+synchronized reset asserts, so the lanes never change between edges.
 
 The raw lane register loads ``rx_lane`` in every cycle and feeds the controller (``ln_rx_raw``).
 Each logical lane has a 3:1 multiplexer that picks physical lane ``l``, ``l + 1`` or ``l + 2`` of
