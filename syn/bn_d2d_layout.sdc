@@ -1,6 +1,10 @@
 # ASAP7 libraries count time in picoseconds
 set clk_period 2777
 
+# An output holds its value for 1% of the period after the clock edge, and the input of the
+# block that it drives assumes no more.
+set hold_share 0.01
+
 set clk_port [get_ports clk]
 set rst_port [get_ports rst_n]
 
@@ -28,25 +32,27 @@ set reference_pin [lindex [all_registers -rise_clock clk -edge_triggered -clock_
 set_input_delay -clock clk -reference_pin $reference_pin \
   -max [expr {0.30 * $clk_period}] $data_inputs
 set_input_delay -clock clk -reference_pin $reference_pin \
-  -min [expr {0.05 * $clk_period}] $data_inputs
+  -min [expr {$hold_share * $clk_period}] $data_inputs
 set_output_delay -clock clk -reference_pin $reference_pin \
   -max [expr {0.30 * $clk_period}] $data_outputs
-set_output_delay -clock clk -reference_pin $reference_pin -min 0 $data_outputs
+set_output_delay -clock clk -reference_pin $reference_pin \
+  -min [expr {-$hold_share * $clk_period}] $data_outputs
 
 # A lane leaves a register here and enters one on the far die in the next cycle, so the bond
 # takes most of the cycle and this block keeps 40% of it on each side.
 set_input_delay -clock clk -reference_pin $reference_pin \
   -max [expr {0.60 * $clk_period}] $lane_inputs
 set_input_delay -clock clk -reference_pin $reference_pin \
-  -min [expr {0.05 * $clk_period}] $lane_inputs
+  -min [expr {$hold_share * $clk_period}] $lane_inputs
 set_output_delay -clock clk -reference_pin $reference_pin \
   -max [expr {0.60 * $clk_period}] $lane_outputs
-set_output_delay -clock clk -reference_pin $reference_pin -min 0 $lane_outputs
+set_output_delay -clock clk -reference_pin $reference_pin \
+  -min [expr {-$hold_share * $clk_period}] $lane_outputs
 
 set_input_delay -clock clk -reference_pin $reference_pin \
   -max [expr {0.30 * $clk_period}] $rst_port
 set_input_delay -clock clk -reference_pin $reference_pin \
-  -min [expr {0.05 * $clk_period}] $rst_port
+  -min [expr {$hold_share * $clk_period}] $rst_port
 
 # The reset net has no buffer tree until placement, so it is left untimed until then.
 # syn/bn_time_reset.tcl removes this exception after placement.

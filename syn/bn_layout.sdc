@@ -1,6 +1,10 @@
 # ASAP7 libraries count time in picoseconds
 set clk_period 2777
 
+# An output holds its value for 1% of the period after the clock edge, and the input of the
+# block that it drives assumes no more.
+set hold_share 0.01
+
 set clk_port [get_ports clk]
 set rst_port [get_ports rst_n]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
@@ -17,15 +21,16 @@ set reference_pin [lindex [all_registers -rise_clock clk -edge_triggered -clock_
 set_input_delay -clock clk -reference_pin $reference_pin \
   -max [expr {0.30 * $clk_period}] $data_inputs
 set_input_delay -clock clk -reference_pin $reference_pin \
-  -min [expr {0.05 * $clk_period}] $data_inputs
+  -min [expr {$hold_share * $clk_period}] $data_inputs
 set_output_delay -clock clk -reference_pin $reference_pin \
   -max [expr {0.30 * $clk_period}] [all_outputs]
-set_output_delay -clock clk -reference_pin $reference_pin -min 0 [all_outputs]
+set_output_delay -clock clk -reference_pin $reference_pin \
+  -min [expr {-$hold_share * $clk_period}] [all_outputs]
 
 set_input_delay -clock clk -reference_pin $reference_pin \
   -max [expr {0.30 * $clk_period}] $rst_port
 set_input_delay -clock clk -reference_pin $reference_pin \
-  -min [expr {0.05 * $clk_period}] $rst_port
+  -min [expr {$hold_share * $clk_period}] $rst_port
 
 # The reset net has no buffer tree until placement, so it is left untimed until then.
 # syn/bn_time_reset.tcl removes this exception after placement.

@@ -27,9 +27,9 @@ set_output_delay -clock clk -min [expr {-$hold_share * $clk_period}] $link_outpu
 
 # agents, as at the ports of the block
 set_input_delay -clock clk -max [expr {0.30 * $clk_period}] $agent_inputs
-set_input_delay -clock clk -min [expr {0.05 * $clk_period}] $agent_inputs
+set_input_delay -clock clk -min [expr {$hold_share * $clk_period}] $agent_inputs
 set_output_delay -clock clk -max [expr {0.30 * $clk_period}] $agent_outputs
-set_output_delay -clock clk -min 0 $agent_outputs
+set_output_delay -clock clk -min [expr {-$hold_share * $clk_period}] $agent_outputs
 
 # The reset net is left unbuffered until placement builds its tree, so it is not timed before then.
 set_false_path -from [get_ports rst_n]
