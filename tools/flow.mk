@@ -24,8 +24,17 @@ elab-%:
 synthesize = mkdir -p $(1) && $(SYNTH) tools/synth.tcl $(1) $(2) "$(3)" $(4) $(5) \
   "$(SLOW_LIB_FILES)" "$(DONT_USE_CELLS)" $(SYNTH_THREADS)
 
+# check_slack LOG, which fails on a negative or missing worst slack
+check_slack = awk '/^worst slack:/ { found = 1; if ($$3 < 0) { print "negative slack"; exit 1 } } \
+  END { if (!found) { print "missing slack"; exit 1 } }' $(1)
+
+SYNTH_ROUTER_DIR = $(BUILD)/synth_router
+
 synth-router-run: $(SLOW_LIB_FILES)
-	$(call synthesize,$(BUILD)/synth_router,bn_router,NODE_ID=$(ROUTER_NODE),syn/bn_router.sdc,rtl/router/router.f)
+	@$(call synthesize,$(SYNTH_ROUTER_DIR),bn_router,NODE_ID=$(ROUTER_NODE),syn/bn_router.sdc,rtl/router/router.f) \
+	  > $(SYNTH_ROUTER_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_ROUTER_DIR)/synth.log; exit 1; }
+	@grep '^worst slack:' $(SYNTH_ROUTER_DIR)/synth.log; \
+	$(call check_slack,$(SYNTH_ROUTER_DIR)/synth.log)
 
 check-tools:
 	@for tool in poppy gatesyn; do \

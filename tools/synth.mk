@@ -48,8 +48,7 @@ synth-home: $(SLOW_LIB_FILES) $(HOME_MACRO_LIB_FILES)
 	$(call synthesize_groups,$(SYNTH_HOME_DIR),bn_home,,syn/bn_home.sdc,rtl/home/home.f, \
 	  $(SYNTH_HOME_KEEP),,$(HOME_MACRO_LIB_FILES)); \
 	cat $(SYNTH_HOME_DIR)/groups.rpt; \
-	awk '/^worst slack:/ { found = 1; if ($$3 < 0) { print "negative slack"; exit 1 } } \
-	  END { if (!found) { print "missing slack"; exit 1 } }' $(SYNTH_HOME_DIR)/synth.log
+	$(call check_slack,$(SYNTH_HOME_DIR)/synth.log)
 
 # die-to-die adapter, with the TX queue and replay buffer as macros and its units kept
 SYNTH_D2D_DIR = $(BUILD)/synth_d2d
@@ -64,5 +63,4 @@ synth-d2d: $(SLOW_LIB_FILES) $(D2D_MACRO_LIB_FILES)
 	$(call synthesize_groups,$(SYNTH_D2D_DIR),bn_d2d,,syn/bn_d2d.sdc,rtl/d2d/d2d.f, \
 	  $(SYNTH_D2D_KEEP),,$(D2D_MACRO_LIB_FILES)); \
 	cat $(SYNTH_D2D_DIR)/groups.rpt; \
-	awk '/^worst slack:/ { found = 1; if ($$3 < 0) { print "negative slack"; exit 1 } } \
-	  END { if (!found) { print "missing slack"; exit 1 } }' $(SYNTH_D2D_DIR)/synth.log
+	$(call check_slack,$(SYNTH_D2D_DIR)/synth.log)
