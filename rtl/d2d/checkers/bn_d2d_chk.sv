@@ -58,6 +58,24 @@ module bn_d2d_chk (
   input logic tx_flit_take;
   input logic [D2D_NUM_VC*TQ_CNT_W-1:0] tq_acc_cnt;
 
+  // A random start leaves the reset synchronizer at any value, and disable iff reads the reset
+  // after the edge, so the checks start at the edge after the first one in reset.
+  logic reset_edge_seen;
+  logic reset_seen;
+
+  initial begin
+    reset_edge_seen = 1'b0;
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk or negedge rs_rst_n) begin
+    if (!rs_rst_n) reset_edge_seen <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen | reset_edge_seen;
+  end
+
   // Outputs in reset and in the two synchronizer cycles after it. The port reset marks the
   // cycles, because a random start can leave the synchronizer at any value. The reset takes two
   // edges to pass the synchronizer, the router-side outputs are cleared after the second and the
@@ -139,27 +157,27 @@ module bn_d2d_chk (
   endfunction
 
   a_state_known :
-  assert property (@(posedge clk) disable iff (!rs_rst_n)
+  assert property (@(posedge clk) disable iff (!rs_rst_n || !reset_seen)
       lc_state inside {LS_RESET, LS_TRAIN, LS_ACTIVE, LS_FAILED, LS_DOWN})
   else $error("bn_d2d_chk: link state %0d is not a state", $sampled(lc_state));
 
   a_state_step :
-  assert property (@(posedge clk) disable iff (!rs_rst_n) legal_step(state_q, lc_state))
+  assert property (@(posedge clk) disable iff (!rs_rst_n || !reset_seen) legal_step(state_q, lc_state))
   else $error("bn_d2d_chk: link state went from %0d to %0d", $sampled(state_q), $sampled(lc_state));
 
   // delivery
   a_deliver_up :
-  assert property (@(posedge clk) disable iff (!rs_rst_n)
+  assert property (@(posedge clk) disable iff (!rs_rst_n || !reset_seen)
       fo_valid |-> active_q && rx_en_q && (st_link_up || link_up_q))
   else $error("bn_d2d_chk: flit out from a frame received while the link was not up");
 
   a_down_quiet :
-  assert property (@(posedge clk) disable iff (!rs_rst_n)
+  assert property (@(posedge clk) disable iff (!rs_rst_n || !reset_seen)
       lc_state == LS_DOWN |-> !fo_valid && rx_co_credit == '0)
   else $error("bn_d2d_chk: flit or credit delivered in DOWN");
 
   a_credit_sources :
-  assert property (@(posedge clk) disable iff (!rs_rst_n) (rx_co_credit & tq_drop_credit) == '0)
+  assert property (@(posedge clk) disable iff (!rs_rst_n || !reset_seen) (rx_co_credit & tq_drop_credit) == '0)
   else $error("bn_d2d_chk: received and dropped credits on one VC in one cycle");
 
   // credits returned per VC against flits accepted, counted at the ports
@@ -177,12 +195,12 @@ module bn_d2d_chk (
 
   for (genvar vc = 0; vc < D2D_NUM_VC; vc++) begin : g_vc
     a_credit_owed :
-    assert property (@(posedge clk) disable iff (!rs_rst_n) co_credit[vc] |-> owed[vc] > 0)
+    assert property (@(posedge clk) disable iff (!rs_rst_n || !reset_seen) co_credit[vc] |-> owed[vc] > 0)
     else $error("bn_d2d_chk: credit returned on VC %0d with no flit of it accepted", vc);
 
     // acc is the count of the local router's credits that it does not hold
     a_acc_owed :
-    assert property (@(posedge clk) disable iff (!rs_rst_n)
+    assert property (@(posedge clk) disable iff (!rs_rst_n || !reset_seen)
         int'(tq_acc_cnt[vc*TQ_CNT_W+:TQ_CNT_W]) == owed[vc])
     else
       $error(
@@ -225,13 +243,13 @@ module bn_d2d_chk (
 
   for (genvar epoch = 0; epoch < NUM_EPOCHS; epoch++) begin : g_epoch
     a_take_accepted :
-    assert property (@(posedge clk) disable iff (!rs_rst_n)
+    assert property (@(posedge clk) disable iff (!rs_rst_n || !reset_seen)
         take && int'(tq_flit_epoch) == epoch |->
         queued[epoch] + int'(accept && int'(fi_epoch) == epoch) > 0)
     else $error("bn_d2d_chk: sender took a flit of epoch %0d that flit in never gave", epoch);
 
     a_epoch_queued :
-    assert property (@(posedge clk) disable iff (!rs_rst_n)
+    assert property (@(posedge clk) disable iff (!rs_rst_n || !reset_seen)
         queued[epoch] > 0 || taken_q[epoch] |-> st_epoch_held[epoch])
     else $error("bn_d2d_chk: epoch %0d not held while the link holds a flit of it", epoch);
   end

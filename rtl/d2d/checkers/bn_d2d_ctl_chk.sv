@@ -75,6 +75,24 @@ module bn_d2d_ctl_chk (
 
   localparam int ONE_LIMIT = LANES - VOTE_DISSENT;
 
+  // A random start leaves the reset synchronizer at any value, and disable iff reads the reset
+  // after the edge, so the checks start at the edge after the first one in reset.
+  logic reset_edge_seen;
+  logic reset_seen;
+
+  initial begin
+    reset_edge_seen = 1'b0;
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_edge_seen <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen | reset_edge_seen;
+  end
+
   logic [1:0] started_q;
   logic [LANES-1:0] raw_d1_q;
   logic [LANES-1:0] raw_d2_q;
@@ -174,126 +192,126 @@ module bn_d2d_ctl_chk (
 
   // encodings
   a_state_known :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_state inside {LS_RESET, LS_TRAIN,
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_state inside {LS_RESET, LS_TRAIN,
                                                                           LS_ACTIVE, LS_FAILED,
                                                                           LS_DOWN})
   else $error("bn_d2d_ctl_chk: unknown link state %0d", lc_state);
 
   a_step_in_train :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_state == LS_TRAIN |-> lc_step inside {
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_state == LS_TRAIN |-> lc_step inside {
       TS_REQ, TS_ACK, TS_PRBS, TS_MAP, TS_READY})
   else $error("bn_d2d_ctl_chk: step %0d in TRAIN", lc_step);
 
   a_step_in_active :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_state == LS_ACTIVE |-> lc_step == TS_GUARD)
   else $error("bn_d2d_ctl_chk: step %0d in ACTIVE", lc_step);
 
   a_step_elsewhere :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_state inside {LS_RESET, LS_FAILED, LS_DOWN} |-> lc_step == TS_REQ)
   else $error("bn_d2d_ctl_chk: step %0d in state %0d", lc_step, lc_state);
 
   // state transitions
   a_state_from_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) state_changed && state_q == LS_RESET |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) state_changed && state_q == LS_RESET |->
       lc_state == LS_TRAIN)
   else $error("bn_d2d_ctl_chk: RESET left for state %0d", lc_state);
 
   a_state_from_train :
-  assert property (@(posedge clk) disable iff (!rst_n) state_changed && state_q == LS_TRAIN |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) state_changed && state_q == LS_TRAIN |->
       (lc_state == LS_ACTIVE && step_q == TS_READY) || (lc_state == LS_DOWN && step_q == TS_REQ) ||
       lc_state == LS_FAILED)
   else $error("bn_d2d_ctl_chk: TRAIN step %0d left for state %0d", step_q, lc_state);
 
   a_state_from_active :
-  assert property (@(posedge clk) disable iff (!rst_n) state_changed && state_q == LS_ACTIVE |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) state_changed && state_q == LS_ACTIVE |->
       lc_state == LS_TRAIN)
   else $error("bn_d2d_ctl_chk: ACTIVE left for state %0d", lc_state);
 
   a_state_from_failed :
-  assert property (@(posedge clk) disable iff (!rst_n) state_changed && state_q == LS_FAILED |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) state_changed && state_q == LS_FAILED |->
       lc_state == LS_TRAIN)
   else $error("bn_d2d_ctl_chk: FAILED left for state %0d", lc_state);
 
   a_down_held :
-  assert property (@(posedge clk) disable iff (!rst_n) seen && state_q == LS_DOWN |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seen && state_q == LS_DOWN |->
       lc_state == LS_DOWN)
   else $error("bn_d2d_ctl_chk: DOWN left without a reset");
 
   a_train_enters_at_req :
-  assert property (@(posedge clk) disable iff (!rst_n) state_changed && lc_state == LS_TRAIN |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) state_changed && lc_state == LS_TRAIN |->
       lc_step == TS_REQ)
   else $error("bn_d2d_ctl_chk: TRAIN entered at step %0d", lc_step);
 
   a_step_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seen && state_q == LS_TRAIN && lc_state == LS_TRAIN && lc_step != step_q |->
       lc_step == TS_REQ || lc_step == step_q + 3'd1)
   else $error("bn_d2d_ctl_chk: step %0d followed by step %0d", step_q, lc_step);
 
   // guard and active
   a_active_after_guard :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_active |-> lc_state == LS_ACTIVE &&
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_active |-> lc_state == LS_ACTIVE &&
       active_cycles > ACTIVE_GUARD)
   else $error("bn_d2d_ctl_chk: lc_active after %0d ACTIVE cycles", active_cycles);
 
   a_guard_ends :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_state == LS_ACTIVE && active_cycles > ACTIVE_GUARD |-> lc_active)
   else $error("bn_d2d_ctl_chk: guard longer than %0d cycles", ACTIVE_GUARD);
 
   a_enter_active_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_enter_active == (lc_state == LS_ACTIVE && active_cycles == ACTIVE_GUARD))
   else $error("bn_d2d_ctl_chk: lc_enter_active outside the last guard cycle");
 
   a_active_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_active && !active_q |-> enter_active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_active && !active_q |-> enter_active_q)
   else $error("bn_d2d_ctl_chk: lc_active rose without lc_enter_active");
 
   a_frame_path :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_tx_frame == (lc_state == LS_ACTIVE) && lc_rx_en == (lc_state == LS_ACTIVE))
   else $error("bn_d2d_ctl_chk: frame path or receiver enable outside ACTIVE");
 
   a_link_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_link_up == (lc_state == LS_ACTIVE) && lc_link_down == (lc_state == LS_DOWN))
   else $error("bn_d2d_ctl_chk: link status disagrees with state %0d", lc_state);
 
   a_down_only_in_down :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_down == (lc_state == LS_DOWN))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_down == (lc_state == LS_DOWN))
   else $error("bn_d2d_ctl_chk: lc_down %0d in state %0d", lc_down, lc_state);
 
   // maps
   // the maps load in the last READY cycle, so that the lanes use them from the first GUARD cycle
   a_map_load_at_guard :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seen |-> map_load_q == (state_changed && lc_state == LS_ACTIVE))
   else $error("bn_d2d_ctl_chk: lc_map_load not followed by the GUARD entry");
 
   a_map_load_in_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_map_load |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_map_load |->
       lc_state == LS_TRAIN && lc_step == TS_READY)
   else $error("bn_d2d_ctl_chk: lc_map_load outside step READY");
 
   a_map_spares :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_map_load |-> maps_in_bounds)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_map_load |-> maps_in_bounds)
   else $error("bn_d2d_ctl_chk: a map in use holds more than %0d lanes of a group", GROUP_SPARES);
 
   a_maps_held :
-  assert property (@(posedge clk) disable iff (!rst_n) seen && !lc_map_load |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seen && !lc_map_load |->
       lc_rx_map == rx_map_q && lc_tx_map == tx_map_q)
   else $error("bn_d2d_ctl_chk: a map in use changed without lc_map_load");
 
   a_repaired_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) (repaired_q & ~lc_repaired) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (repaired_q & ~lc_repaired) == '0)
   else $error("bn_d2d_ctl_chk: a REPAIRED lane was cleared");
 
   // voted channel, two stages after the raw lanes
   a_vote_dissent :
-  assert property (@(posedge clk) disable iff (!rst_n) started_q == 2'd3 |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) started_q == 2'd3 |->
       vt_valid == (raw_ones >= ONE_LIMIT || raw_ones <= VOTE_DISSENT) &&
       (!vt_valid || vt_bit == (raw_ones >= ONE_LIMIT)))
   else
@@ -307,18 +325,18 @@ module bn_d2d_ctl_chk (
 
   // lane pattern
   a_pattern_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_state inside {LS_RESET, LS_FAILED} && !lc_break |-> lc_tx_pat == '0)
   else $error("bn_d2d_ctl_chk: lanes not idle in state %0d", lc_state);
 
   a_pattern_voted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_state == LS_DOWN || (lc_state == LS_TRAIN && lc_step != TS_PRBS && !lc_break) |->
       pat_uniform)
   else $error("bn_d2d_ctl_chk: lanes differ outside the pattern step");
 
   a_break_after_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_break |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_break |->
       ((lc_state == LS_TRAIN && lc_step == TS_REQ) || (state_changed && lc_state == LS_FAILED)) &&
       ($countones(
       lc_tx_pat
@@ -326,69 +344,69 @@ module bn_d2d_ctl_chk (
   else $error("bn_d2d_ctl_chk: break cycle outside a restart at REQ or the entry into FAILED");
 
   a_break_on_fail :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_ev_train_fail |-> lc_break)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_ev_train_fail |-> lc_break)
   else $error("bn_d2d_ctl_chk: failed attempt without a break cycle");
 
   // step timer and back-off, against the limits of the previous cycle
   a_step_timeout :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seen && lc_state == LS_TRAIN && timeout_q != 0 && step_cycles >= int'(timeout_q) |=> new_step)
   else $error("bn_d2d_ctl_chk: step %0d held past %0d cycles", step_q, timeout_q);
 
   a_backoff_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seen && lc_state == LS_FAILED && step_cycles >= int'(backoff_q) |=> lc_state != LS_FAILED)
   else $error("bn_d2d_ctl_chk: FAILED held past %0d cycles", backoff_q);
 
   a_backoff_length :
-  assert property (@(posedge clk) disable iff (!rst_n) state_changed && state_q == LS_FAILED |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) state_changed && state_q == LS_FAILED |->
       step_count_q >= int'(backoff_q) || treq_q)
   else $error("bn_d2d_ctl_chk: FAILED left after %0d cycles without a far TREQ", step_count_q);
 
   // Attempts, where a limit of 0 never enters FAILED. The limit is the one in force in the cycle
   // of the failed attempt, so a limit written below the count acts at the next failed attempt.
   a_attempts_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_attempts > attempts_q |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_attempts > attempts_q |->
       lc_ev_train_fail && (limit_q == 0 || lc_attempts < limit_q || lc_state == LS_FAILED))
   else $error("bn_d2d_ctl_chk: attempts %0d with a limit of %0d outside FAILED", lc_attempts, limit_q);
 
   a_failed_when_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_ev_train_fail && limit_q != 0 && lc_attempts >= limit_q |-> lc_state == LS_FAILED)
   else $error("bn_d2d_ctl_chk: attempt %0d failed at a limit of %0d outside FAILED", lc_attempts, limit_q);
 
   a_attempts_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_state == LS_ACTIVE |-> lc_attempts == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_state == LS_ACTIVE |-> lc_attempts == 0)
   else $error("bn_d2d_ctl_chk: attempts %0d in ACTIVE", lc_attempts);
 
   a_failed_at_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) state_changed && lc_state == LS_FAILED |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) state_changed && lc_state == LS_FAILED |->
       lc_ev_train_fail && limit_q != 0 && lc_attempts >= limit_q && lc_err[ERR_LINK_FAILED])
   else $error("bn_d2d_ctl_chk: FAILED entered after %0d attempts, limit %0d", lc_attempts, limit_q);
 
   // FRESH history and events
   a_been_active :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_been_active != been_active_q |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_been_active != been_active_q |->
       lc_been_active && good_q)
   else $error("bn_d2d_ctl_chk: been_active changed without a good frame");
 
   a_retrain_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_ev_retrain == (state_changed && state_q == LS_ACTIVE))
   else $error("bn_d2d_ctl_chk: lc_ev_retrain disagrees with the ACTIVE exits");
 
   a_far_reset_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_err[ERR_FAR_RESET] == (state_changed && lc_state == LS_DOWN))
   else $error("bn_d2d_ctl_chk: FAR_RESET disagrees with the DOWN entry");
 
   a_link_failed_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_err[ERR_LINK_FAILED] == (state_changed && lc_state == LS_FAILED))
   else $error("bn_d2d_ctl_chk: LINK_FAILED disagrees with the FAILED entry");
 
   a_fail_has_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_ev_train_fail |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_ev_train_fail |->
       lc_err[ERR_TRAIN_TIMEOUT] || lc_err[ERR_MAP_CRC] || lc_err[ERR_SPARE_FAIL] ||
       lc_err[ERR_FAR_DOWN])
   else $error("bn_d2d_ctl_chk: failed attempt without a cause");

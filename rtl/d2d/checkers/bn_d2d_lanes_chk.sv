@@ -20,6 +20,24 @@ module bn_d2d_lanes_chk #(
     input logic [USED_LANES*(GROUP_SPARES+1)-1:0] tx_pick
 );
 
+  // A random start leaves the reset synchronizer at any value, and disable iff reads the reset
+  // after the edge, so the checks start at the edge after the first one in reset.
+  logic reset_edge_seen;
+  logic reset_seen;
+
+  initial begin
+    reset_edge_seen = 1'b0;
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_edge_seen <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen | reset_edge_seen;
+  end
+
   // maps in use, kept by the checker at each load
   logic [LANES-1:0] rx_map_used;
   logic [LANES-1:0] tx_map_used;
@@ -52,7 +70,7 @@ module bn_d2d_lanes_chk #(
   end
 
   a_map_within_spares :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_map_load |-> within_spares(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_map_load |-> within_spares(
       lc_rx_map
   ) && within_spares(
       lc_tx_map
@@ -79,11 +97,11 @@ module bn_d2d_lanes_chk #(
   end
 
   a_raw_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q[1] |-> ln_rx_raw == rx_lane_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) live_q[1] |-> ln_rx_raw == rx_lane_q)
   else $error("bn_d2d_lanes_chk: RX lane register is not the lanes of the last cycle");
 
   a_selects_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$past(
       lc_map_load
   ) |-> $stable(
       ln_rx_sel
@@ -98,17 +116,18 @@ module bn_d2d_lanes_chk #(
     for (logical = 0; logical < FRAME_W; logical++) begin : g_logical
       localparam int GROUP = logical / (GROUP_LANES - GROUP_SPARES);
       localparam int BASE = GROUP * GROUP_LANES + logical % (GROUP_LANES - GROUP_SPARES);
+
       logic [1:0] sel;
       int phys;
       assign sel  = ln_rx_sel[logical*2+:2];
       assign phys = BASE + int'(sel);
 
       a_rx_sel_range :
-      assert property (@(posedge clk) disable iff (!rst_n) int'(sel) <= GROUP_SPARES)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(sel) <= GROUP_SPARES)
       else $error("bn_d2d_lanes_chk: logical lane %0d select %0d", logical, $sampled(sel));
 
       a_rx_sel_map :
-      assert property (@(posedge clk) disable iff (!rst_n) !rx_map_used[phys] && failed_below(
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !rx_map_used[phys] && failed_below(
           rx_map_used, phys
       ) == int'(sel))
       else
@@ -133,11 +152,11 @@ module bn_d2d_lanes_chk #(
       assign shift = failed_below(tx_map_used, lane);
 
       a_tx_pick_onehot :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick))
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(pick))
       else $error("bn_d2d_lanes_chk: lane %0d picks %b", lane, $sampled(pick));
 
       a_tx_pick_map :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         (tx_map_used[lane] || LOCAL - shift >= GROUP_LANES - GROUP_SPARES) ? pick == '0 :
             pick[shift])
       else $error("bn_d2d_lanes_chk: lane %0d pick %b against the map", lane, $sampled(pick));
@@ -145,9 +164,9 @@ module bn_d2d_lanes_chk #(
   endgenerate
 
   c_map_load :
-  cover property (@(posedge clk) disable iff (!rst_n) lc_map_load ##1 tx_map_used != '0);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_map_load ##1 tx_map_used != '0);
   c_two_failed :
-  cover property (@(posedge clk) disable iff (!rst_n) ln_rx_sel[FRAME_W*2-1-:2] == 2'd2);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) ln_rx_sel[FRAME_W*2-1-:2] == 2'd2);
 
 endmodule
 

@@ -34,6 +34,24 @@ module bn_d2d_regs_chk #(
   localparam int NUM_CNT = 12;
   localparam int CNT_W = 32;
 
+  // A random start leaves the reset synchronizer at any value, and disable iff reads the reset
+  // after the edge, so the checks start at the edge after the first one in reset.
+  logic reset_edge_seen;
+  logic reset_seen;
+
+  initial begin
+    reset_edge_seen = 1'b0;
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_edge_seen <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen | reset_edge_seen;
+  end
+
   logic access;
   logic write_done;
   logic write_ctrl;
@@ -54,23 +72,23 @@ module bn_d2d_regs_chk #(
   else $error("bn_d2d_regs_chk: PREADY in reset");
 
   a_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) run && access |-> pready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) run && access |-> pready)
   else $error("bn_d2d_regs_chk: access phase without PREADY");
 
   a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> access)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pready |-> access)
   else $error("bn_d2d_regs_chk: PREADY outside an access phase");
 
   a_error_at_completion :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pslverr |-> pready)
   else $error("bn_d2d_regs_chk: PSLVERR outside a completing access");
 
   a_rdata_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !pready || pwrite || pslverr |-> prdata == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !pready || pwrite || pslverr |-> prdata == '0)
   else $error("bn_d2d_regs_chk: PRDATA not zero outside a good read");
 
   a_setup_first :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) access |-> $past(
       psel
   ) && $stable(
       paddr
@@ -81,17 +99,17 @@ module bn_d2d_regs_chk #(
 
   // effects only by completed writes
   a_retrain_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n) rg_retrain |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rg_retrain |-> $past(
       write_ctrl && pwdata[DCTRL_RETRAIN]
   ))
   else $error("bn_d2d_regs_chk: RETRAIN pulse without a write");
 
   a_retrain_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) rg_retrain |=> !rg_retrain)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rg_retrain |=> !rg_retrain)
   else $error("bn_d2d_regs_chk: RETRAIN longer than one cycle");
 
   a_ctrl_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $changed(
       rg_auto_repair
   ) |-> $past(
       write_ctrl
@@ -99,11 +117,11 @@ module bn_d2d_regs_chk #(
   else $error("bn_d2d_regs_chk: AUTO_REPAIR changed without a write");
 
   a_timers_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(rg_timers) |-> $past(write_timer))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $changed(rg_timers) |-> $past(write_timer))
   else $error("bn_d2d_regs_chk: a timer register changed without a write");
 
   a_exclude_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $changed(
       rg_lane_exclude
   ) |-> $past(
       write_exclude
@@ -111,13 +129,13 @@ module bn_d2d_regs_chk #(
   else $error("bn_d2d_regs_chk: LANE_EXCLUDE changed without a write");
 
   a_clear_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cn_clear |-> write_done && paddr == DREG_CNT_CTRL && pwdata[DCNT_CTRL_CLEAR])
   else $error("bn_d2d_regs_chk: counter clear without a CNT_CTRL write");
 
   // error log
   a_info_zero_when_clean :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     er_status == '0 |-> er_kind == '0 && er_state == '0 && er_group == '0)
   else $error("bn_d2d_regs_chk: ERR_INFO not zero while ERR_STATUS is zero");
 
@@ -125,11 +143,11 @@ module bn_d2d_regs_chk #(
   generate
     for (kind = 0; kind < 8; kind++) begin : g_kind
       a_error_sets :
-      assert property (@(posedge clk) disable iff (!rst_n) lc_err[kind] |=> er_status[kind])
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_err[kind] |=> er_status[kind])
       else $error("bn_d2d_regs_chk: error %0d not logged", kind);
 
       a_sticky :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
           er_status[kind]
       ) && !er_status[kind] |-> $past(
           write_w1c && pwdata[kind]
@@ -163,27 +181,27 @@ module bn_d2d_regs_chk #(
       end
 
       a_no_decrease :
-      assert property (@(posedge clk) disable iff (!rst_n) seen_q && !clear_q |-> count >= count_q)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seen_q && !clear_q |-> count >= count_q)
       else $error("bn_d2d_regs_chk: counter %0d fell without a clear", counter);
 
       a_clear_wins :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         cn_clear |=> count == '0 ##1 count == '0 || cn_clear)
       else $error("bn_d2d_regs_chk: counter %0d counted an event of its clear cycle", counter);
 
       a_saturate :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         seen_q && !clear_q && count_q == '1 |-> count == '1)
       else $error("bn_d2d_regs_chk: counter %0d wrapped", counter);
     end
   endgenerate
 
   c_slverr :
-  cover property (@(posedge clk) disable iff (!rst_n) pslverr);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) pslverr);
   c_w1c_meets_error :
-  cover property (@(posedge clk) disable iff (!rst_n) write_w1c && (lc_err & pwdata[7:0]) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_w1c && (lc_err & pwdata[7:0]) != '0);
   c_clear_meets_event :
-  cover property (@(posedge clk) disable iff (!rst_n) cn_clear && cn_event != '0);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) cn_clear && cn_event != '0);
 
 endmodule
 

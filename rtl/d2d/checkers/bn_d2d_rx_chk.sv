@@ -59,6 +59,24 @@ module bn_d2d_rx_chk (
   input logic [LANES*REPAIR_CNT_W-1:0] rx_repair_cnt;
   input logic [LANES-1:0] rx_at_thr;
 
+  // A random start leaves the reset synchronizer at any value, and disable iff reads the reset
+  // after the edge, so the checks start at the edge after the first one in reset.
+  logic reset_edge_seen;
+  logic reset_seen;
+
+  initial begin
+    reset_edge_seen = 1'b0;
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_edge_seen <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen | reset_edge_seen;
+  end
+
   // received CRC field XOR the CRC of the received bits, highest bit shifted in first
   function automatic logic [CRC_W-1:0] frame_syndrome(input logic [FRAME_W-1:0] frame);
     logic [CRC_W-1:0] crc;
@@ -181,27 +199,27 @@ module bn_d2d_rx_chk (
 
   // delivery
   a_deliver_good :
-  assert property (@(posedge clk) disable iff (!rst_n) fo_valid |-> fo_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fo_valid |-> fo_valid_q)
   else $error("bn_d2d_rx_chk: flit delivered from a frame that is bad, idle or out of order");
 
   a_deliver_due :
-  assert property (@(posedge clk) disable iff (!rst_n) fo_valid_q |-> fo_valid && fo_link == link_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fo_valid_q |-> fo_valid && fo_link == link_q)
   else $error("bn_d2d_rx_chk: good in-order flit not delivered as received");
 
   a_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_co_credit == credit_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_co_credit == credit_q)
   else
     $error("bn_d2d_rx_chk: credit out %b, expected %b", $sampled(rx_co_credit), $sampled(credit_q));
 
   a_quiet_off :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !took_q |-> !fo_valid && rx_co_credit == '0 && !rx_ack_valid && !rx_nak_req && !rx_bad &&
       !rx_good)
   else $error("bn_d2d_rx_chk: frame acted on while the receiver was off, in DOWN or in reset");
 
   // sequence
   a_expect :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_ack_e == expect_q - 1'b1)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_ack_e == expect_q - 1'b1)
   else
     $error(
         "bn_d2d_rx_chk: acknowledgment %0d, expected %0d",
@@ -218,18 +236,18 @@ module bn_d2d_rx_chk (
   always_ff @(posedge clk) ack_e_q <= rx_ack_e;
 
   a_expect_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       took_q |-> rx_ack_e == ack_e_q + SEQ_W'(fo_valid || rx_co_credit != '0))
   else $error("bn_d2d_rx_chk: E moved by other than one delivery");
 
   // to the sender
   a_ack :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rx_ack_valid == good_q && (!rx_ack_valid || rx_ack_seq == ack_q) && rx_nak == nak_q)
   else $error("bn_d2d_rx_chk: acknowledgment or NAK does not follow the good frame");
 
   a_nak_request :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_nak_req == nak_request_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_nak_req == nak_request_q)
   else
     $error(
         "bn_d2d_rx_chk: NAK request %b, expected %b for a bad or ahead frame",
@@ -242,17 +260,17 @@ module bn_d2d_rx_chk (
     );
 
   a_frame_class :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_bad == bad_q && rx_good == good_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_bad == bad_q && rx_good == good_q)
   else $error("bn_d2d_rx_chk: good and bad frame pulses do not follow the CRC");
 
   a_error_state :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_err_state == error_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_err_state == error_q)
   else
     $error("bn_d2d_rx_chk: error state %b, expected %b", $sampled(rx_err_state), $sampled(error_q));
 
   // The decode reads the selects one cycle after the frame, so they must hold across it.
   a_sel_held :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_q |-> ln_rx_sel == sel_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bad_q |-> ln_rx_sel == sel_q)
   else $error("bn_d2d_rx_chk: lane selects changed under the decode of a bad frame");
 
   // repair counters, with the decode and the window clear two cycles behind the frame
@@ -292,7 +310,7 @@ module bn_d2d_rx_chk (
   end
 
   a_one_increment :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(raised) <= 1)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(raised) <= 1)
   else $error("bn_d2d_rx_chk: more than one repair counter counted in a cycle");
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -300,7 +318,7 @@ module bn_d2d_rx_chk (
     assign count = rx_repair_cnt[lane*REPAIR_CNT_W+:REPAIR_CNT_W];
 
     a_count :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(count) == count_model[lane])
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(count) == count_model[lane])
     else
       $error(
           "bn_d2d_rx_chk: lane %0d repair count %0d, expected %0d",
@@ -314,13 +332,13 @@ module bn_d2d_rx_chk (
       );
 
     a_saturate :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         int'(count_q[lane*REPAIR_CNT_W+:REPAIR_CNT_W]) == COUNT_MAX && count != '0 |->
         int'(count) == COUNT_MAX)
     else $error("bn_d2d_rx_chk: lane %0d repair count left its maximum", lane);
 
     a_at_threshold :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         rx_at_thr[lane] == (rg_repair_threshold != '0 && count >= rg_repair_threshold))
     else $error("bn_d2d_rx_chk: lane %0d threshold flag %b", lane, $sampled(rx_at_thr[lane]));
   end

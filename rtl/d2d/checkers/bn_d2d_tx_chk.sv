@@ -95,6 +95,24 @@ module bn_d2d_tx_chk #(
   input logic [HOLDOFF_W-1:0] tx_holdoff_q;
   input logic [WIN_W-1:0] tx_flits_q;
 
+  // A random start leaves the reset synchronizer at any value, and disable iff reads the reset
+  // after the edge, so the checks start at the edge after the first one in reset.
+  logic reset_edge_seen;
+  logic reset_seen;
+
+  initial begin
+    reset_edge_seen = 1'b0;
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_edge_seen <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen | reset_edge_seen;
+  end
+
   initial begin
     if (REPLAY_DEPTH * 2 != SEQ_SPACE) begin
       $error("bn_d2d_tx_chk: REPLAY_DEPTH %0d is not half of 2^SEQ_W", REPLAY_DEPTH);
@@ -267,7 +285,7 @@ module bn_d2d_tx_chk #(
 
   // inputs
   a_known_inputs :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(
       {
         run,
         tq_flit_valid,
@@ -283,20 +301,20 @@ module bn_d2d_tx_chk #(
   else $error("bn_d2d_tx_chk: unknown control input");
 
   a_nak_with_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_nak |-> rx_ack_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_nak |-> rx_ack_valid)
   else $error("bn_d2d_tx_chk: NAK without the acknowledgment of a good frame");
 
   a_down_inactive :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_down |-> !lc_active && !lc_enter_active)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_down |-> !lc_active && !lc_enter_active)
   else $error("bn_d2d_tx_chk: lc_down together with lc_active");
 
   a_down_held :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_down |=> lc_down)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_down |=> lc_down)
   else $error("bn_d2d_tx_chk: DOWN left without a reset");
 
   // outputs known
   a_known_outputs :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(
       {
         tx_flit_take,
         tx_cr_take,
@@ -317,25 +335,25 @@ module bn_d2d_tx_chk #(
   else $error("bn_d2d_tx_chk: unknown output");
 
   a_known_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) exp_valid |-> !$isunknown(tx_frame_f1))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) exp_valid |-> !$isunknown(tx_frame_f1))
   else $error("bn_d2d_tx_chk: unknown frame bits");
 
   // replay buffer
   a_ram_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tx_ram_write && tx_ram_read))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(tx_ram_write && tx_ram_read))
   else $error("bn_d2d_tx_chk: replay buffer read and written in one cycle");
 
   a_ram_write_new :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_ram_write == take)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tx_ram_write == take)
   else $error("bn_d2d_tx_chk: replay buffer write is not a new frame");
 
   // window
   a_window_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_window <= WIN_W'(REPLAY_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tx_window <= WIN_W'(REPLAY_DEPTH))
   else $error("bn_d2d_tx_chk: window of %0d frames", tx_window);
 
   a_window_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tx_window == sh_window && tx_ack_ptr_q == sh_ack && tx_send_ptr_q == sh_send)
   else
     $error(
@@ -354,14 +372,14 @@ module bn_d2d_tx_chk #(
   assign ack_outside = rx_ack_valid && SEQ_W'(rx_ack_seq - tx_ack_ptr_q) >= outstanding;
 
   a_ack_outside_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ack_outside && !lc_down |=> tx_ack_ptr_q == $past(
       tx_ack_ptr_q
   ))
   else $error("bn_d2d_tx_chk: acknowledgment outside the window moved A");
 
   a_ack_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 SEQ_W'(tx_ack_ptr_q - $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ##1 SEQ_W'(tx_ack_ptr_q - $past(
       tx_ack_ptr_q
   )) <= $past(
       sh_window
@@ -370,43 +388,43 @@ module bn_d2d_tx_chk #(
 
   // new frames
   a_take_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       take |-> run && lc_active && !lc_down && !tx_rewinding && tx_window < WIN_W'(REPLAY_DEPTH))
   else $error("bn_d2d_tx_chk: new frame without room, or while rewinding or inactive");
 
   a_take_offer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (tx_flit_take |-> tq_flit_valid) and (tx_cr_take |-> tq_cr_valid))
   else $error("bn_d2d_tx_chk: take without an offer");
 
   a_take_both :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       take |-> tx_flit_take == tq_flit_valid && tx_cr_take == tq_cr_valid)
   else $error("bn_d2d_tx_chk: a new frame left an offer behind");
 
   // replays
   a_replay_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tx_ram_read |-> SEQ_W'(tx_replay_seq - sh_ack_f0) < sh_window_f0)
   else $error("bn_d2d_tx_chk: replay of sequence %0d outside the window", tx_replay_seq);
 
   a_replay_rewinding :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tx_ram_read |-> lc_active && (tx_rewinding || tx_rewind_start))
   else $error("bn_d2d_tx_chk: replay outside a rewind");
 
   a_rewind_start_replays :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tx_rewind_start && lc_active |-> tx_ram_read && tx_replay_seq == sh_ack_f0)
   else $error("bn_d2d_tx_chk: rewind does not start at the oldest unacknowledged frame");
 
   a_rewind_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_rewind_start |-> sh_window_f0 != 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tx_rewind_start |-> sh_window_f0 != 0)
   else $error("bn_d2d_tx_chk: rewind of an empty window");
 
   // frames in F1
   a_frame_crc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       exp_valid |-> tx_frame_f1[FR_CRC_HI:FR_CRC_LO] == frame_crc(
       tx_frame_f1
   ))
@@ -415,12 +433,12 @@ module bn_d2d_tx_chk #(
   // rx_nak_req is a one-cycle pulse from a register of the receiver, one per bad or ahead frame,
   // and the frame built in the cycle of the pulse carries the NAK.
   a_frame_ack_nak :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       exp_valid |-> f1_ack == exp_ack && f1_nak == exp_nak)
   else $error("bn_d2d_tx_chk: ACK %0d NAK %0d, expected %0d %0d", f1_ack, f1_nak, exp_ack, exp_nak);
 
   a_frame_body :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       exp_valid |-> f1_seq == exp_seq && f1_body == exp_body)
   else
     $error(
@@ -431,35 +449,35 @@ module bn_d2d_tx_chk #(
     );
 
   a_idle_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       exp_valid && !f1_sequenced |-> f1_seq == 0 && tx_frame_f1[FRAME_W-1:FR_BODY_LO] == 0)
   else $error("bn_d2d_tx_chk: idle frame with a sequence or body bits");
 
   a_reserved_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) exp_valid |-> (tx_frame_f1 >> FR_USED) == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) exp_valid |-> (tx_frame_f1 >> FR_USED) == 0)
   else $error("bn_d2d_tx_chk: reserved frame bits set");
 
   a_sequenced_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       exp_valid |-> f1_sequenced == (exp_kind != KIND_IDLE))
   else $error("bn_d2d_tx_chk: sequenced frame that is neither new nor replayed");
 
   // holdoff and timer
   a_holdoff_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(tx_holdoff_q) <= holdoff_used)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(tx_holdoff_q) <= holdoff_used)
   else $error("bn_d2d_tx_chk: holdoff above the value it was loaded with");
 
   a_nak_in_holdoff :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tx_rewind_start && !tx_timeout && !lc_enter_active |-> rx_nak && holdoff_over)
   else $error("bn_d2d_tx_chk: rewind by a NAK inside the holdoff, or with no cause");
 
   a_nak_rewinds :
-  assert property (@(posedge clk) disable iff (!rst_n) nak_rewind_due |-> tx_rewind_start)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) nak_rewind_due |-> tx_rewind_start)
   else $error("bn_d2d_tx_chk: NAK outside the holdoff did not rewind");
 
   a_timeout_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) timeout_due == (tx_timeout && sh_window_f0 != 0))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) timeout_due == (tx_timeout && sh_window_f0 != 0))
   else
     $error(
         "bn_d2d_tx_chk: replay timer fired after %0d stalled cycles, limit %0d",
@@ -468,26 +486,26 @@ module bn_d2d_tx_chk #(
     );
 
   a_timeout_rewinds :
-  assert property (@(posedge clk) disable iff (!rst_n) timeout_due |-> tx_rewind_start)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) timeout_due |-> tx_rewind_start)
   else $error("bn_d2d_tx_chk: replay timer expired without a rewind");
 
   a_stall_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       run && lc_active && !lc_down && stall >= timeout_limit |-> tx_timeout)
   else $error("bn_d2d_tx_chk: %0d cycles without progress, limit %0d", stall, timeout_limit);
 
   a_enter_rewinds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_enter_active && sh_window_f0 != 0 |-> tx_rewind_start)
   else $error("bn_d2d_tx_chk: entry into ACTIVE did not rewind");
 
   a_down_no_rewind :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_down |-> !tx_rewind_start && !tx_ram_read)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_down |-> !tx_rewind_start && !tx_ram_read)
   else $error("bn_d2d_tx_chk: rewind in DOWN");
 
   // events
   a_ev_rewind :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 tx_ev_rewind == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ##1 tx_ev_rewind == $past(
       tx_rewind_start
   ) && tx_ev_timeout == $past(
       tx_rewind_start && tx_timeout
@@ -495,14 +513,14 @@ module bn_d2d_tx_chk #(
   else $error("bn_d2d_tx_chk: rewind or timeout event does not follow the rewind");
 
   a_retrain_req :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 tx_retrain_req == $past(retrain_due))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ##1 tx_retrain_req == $past(retrain_due))
   else
     $error(
         "bn_d2d_tx_chk: retrain request after %0d rewinds, limit %0d", rewinds, rg_retrain_rewinds
     );
 
   a_ev_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 tx_ev_frame == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ##1 tx_ev_frame == $past(
       run && !lc_down
   ) && tx_ev_flit == $past(
       tx_flit_take
@@ -512,42 +530,42 @@ module bn_d2d_tx_chk #(
   else $error("bn_d2d_tx_chk: frame, flit or NAK event wrong");
 
   a_epoch_held :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_epoch_held == sh_epoch_held)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tx_epoch_held == sh_epoch_held)
   else $error("bn_d2d_tx_chk: epoch flags %b, expected %b", tx_epoch_held, sh_epoch_held);
 
   a_flit_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(tx_flits_q) == sh_flits)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(tx_flits_q) == sh_flits)
   else $error("bn_d2d_tx_chk: %0d flits counted in the window, expected %0d", tx_flits_q, sh_flits);
 
   a_drop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tx_ev_drop == ((lc_down && !down_seen) ? WIN_W'(sh_flits) : '0))
   else $error("bn_d2d_tx_chk: %0d flits dropped, expected %0d", tx_ev_drop, sh_flits);
 
   a_down_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       down_seen |-> tx_window == 0 && tx_epoch_held == 0 && !take && !tx_rewinding)
   else $error("bn_d2d_tx_chk: window kept in DOWN");
 
   // cases the tests must reach
   c_window_full :
-  cover property (@(posedge clk) disable iff (!rst_n) tx_window == WIN_W'(REPLAY_DEPTH));
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) tx_window == WIN_W'(REPLAY_DEPTH));
 
   c_rewind_in_rewind :
-  cover property (@(posedge clk) disable iff (!rst_n) tx_rewind_start && tx_rewinding);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) tx_rewind_start && tx_rewinding);
 
   c_nak_ignored :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_active && rx_nak && !holdoff_over && sh_window_f0 != 0);
 
   c_timeout :
-  cover property (@(posedge clk) disable iff (!rst_n) tx_rewind_start && tx_timeout);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) tx_rewind_start && tx_timeout);
 
   c_retrain :
-  cover property (@(posedge clk) disable iff (!rst_n) tx_retrain_req);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) tx_retrain_req);
 
   c_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) tx_ev_drop != 0);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) tx_ev_drop != 0);
 
 endmodule
 

@@ -47,6 +47,25 @@ module bn_d2d_txq_chk #(
 
   // reference order of the stored flits, from the ports alone
   logic [LINK_W-1:0] shadow[$];
+
+  // A random start leaves the reset synchronizer at any value, and disable iff reads the reset
+  // after the edge, so the checks start at the edge after the first one in reset.
+  logic reset_edge_seen;
+  logic reset_seen;
+
+  initial begin
+    reset_edge_seen = 1'b0;
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_edge_seen <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen | reset_edge_seen;
+  end
+
   int epoch_count[NUM_EPOCHS];
   logic arrive;
   logic bypass;
@@ -82,15 +101,15 @@ module bn_d2d_txq_chk #(
 
   // queue
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) store |-> int'(tq_count) < TXQ_DEPTH || pop)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) store |-> int'(tq_count) < TXQ_DEPTH || pop)
   else $error("bn_d2d_txq_chk: flit arrives at a full queue of %0d", TXQ_DEPTH);
 
   a_take_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_flit_take |-> tq_flit_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tx_flit_take |-> tq_flit_valid)
   else $error("bn_d2d_txq_chk: flit taken while none is offered");
 
   a_offer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tq_flit_valid == (run && !lc_down && (shadow.size() != 0 || fi_valid)))
   else
     $error(
@@ -104,42 +123,42 @@ module bn_d2d_txq_chk #(
     );
 
   a_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tq_flit_valid && shadow.size() != 0 |-> tq_flit_link == shadow[0])
   else $error("bn_d2d_txq_chk: head is not the oldest queued flit");
 
   a_bypass_only_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tq_flit_valid && shadow.size() == 0 |-> tq_flit_link == fi_link && tq_count == '0)
   else $error("bn_d2d_txq_chk: arriving flit offered while the queue holds flits");
 
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     int'(tq_count) == shadow.size() && int'(tq_count) <= TXQ_DEPTH)
   else $error("bn_d2d_txq_chk: count %0d, %0d queued", $sampled(tq_count), $sampled(shadow.size()));
 
   a_count_parts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     int'(tq_count) == int'(front) + int'(ram_count) && front <= 2'd2)
   else $error("bn_d2d_txq_chk: count is not front plus RAM");
 
   a_front_full_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_count != '0 || landing |-> front == 2'd2)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ram_count != '0 || landing |-> front == 2'd2)
   else $error("bn_d2d_txq_chk: RAM holds flits while the front has room");
 
   a_ram_ports_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_we && ram_re |-> ram_waddr != ram_raddr)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ram_we && ram_re |-> ram_waddr != ram_raddr)
   else $error("bn_d2d_txq_chk: RAM entry %0d read while it is written", $sampled(ram_raddr));
 
   a_no_ram_read_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_re |-> ram_count != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ram_re |-> ram_count != '0)
   else $error("bn_d2d_txq_chk: RAM read while it is empty");
 
   genvar epoch;
   generate
     for (epoch = 0; epoch < NUM_EPOCHS; epoch++) begin : g_epoch
       a_epoch_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         tq_epoch_held[epoch] == (epoch_count[epoch] != 0))
       else $error("bn_d2d_txq_chk: epoch %0d flag does not match the queued flits", epoch);
     end
@@ -147,15 +166,15 @@ module bn_d2d_txq_chk #(
 
   // credit offer
   a_cr_take_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_cr_take |-> tq_cr_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tx_cr_take |-> tq_cr_valid)
   else $error("bn_d2d_txq_chk: credit taken while none is offered");
 
   a_cr_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) tq_cr_valid |-> tq_cr_req[tq_cr_vc])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tq_cr_valid |-> tq_cr_req[tq_cr_vc])
   else $error("bn_d2d_txq_chk: credit offered on VC %0d without a request", $sampled(tq_cr_vc));
 
   a_no_offer_off :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     !run || lc_down |-> !tq_flit_valid && !tq_cr_valid)
   else $error("bn_d2d_txq_chk: offer in reset or in DOWN");
 
@@ -168,11 +187,11 @@ module bn_d2d_txq_chk #(
   end
 
   a_empty_in_down :
-  assert property (@(posedge clk) disable iff (!rst_n) down_q |-> tq_count == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) down_q |-> tq_count == '0)
   else $error("bn_d2d_txq_chk: queue not empty after the first DOWN cycle");
 
   a_one_credit_source :
-  assert property (@(posedge clk) disable iff (!rst_n) (rx_co_credit & tq_drop_credit) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (rx_co_credit & tq_drop_credit) == '0)
   else $error("bn_d2d_txq_chk: delivered and dropped credits meet on one VC");
 
   genvar vc;
@@ -186,31 +205,31 @@ module bn_d2d_txq_chk #(
       assign pend = tq_pend_cnt[vc*TQ_CNT_W+:TQ_CNT_W];
 
       a_acc_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) int'(acc) <= TXQ_DEPTH)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(acc) <= TXQ_DEPTH)
       else $error("bn_d2d_txq_chk: VC %0d holds %0d accepted flits", vc, $sampled(acc));
 
       a_acc_not_negative :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         rx_co_credit[vc] || tq_drop_credit[vc] |-> acc != '0 ||
             (arrive && fi_link[LK_VC_HI:LK_VC_LO] == vc))
       else $error("bn_d2d_txq_chk: credit returned on VC %0d with no flit accepted", vc);
 
       a_drop_until_zero :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         down_q |-> tq_drop_credit[vc] == (acc != '0))
       else
         $error("bn_d2d_txq_chk: VC %0d credit return in DOWN with %0d accepted", vc, $sampled(acc));
 
       a_drop_only_down :
-      assert property (@(posedge clk) disable iff (!rst_n) !down_q |-> !tq_drop_credit[vc])
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !down_q |-> !tq_drop_credit[vc])
       else $error("bn_d2d_txq_chk: VC %0d credit dropped outside DOWN", vc);
 
       a_pend_dropped :
-      assert property (@(posedge clk) disable iff (!rst_n) down_q |-> pend == '0 && dlv == '0)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) down_q |-> pend == '0 && dlv == '0)
       else $error("bn_d2d_txq_chk: VC %0d keeps pending or delivered credits in DOWN", vc);
 
       a_pend_taken :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         tx_cr_take && tq_cr_vc == vc |-> pend != '0 || (run && ci_credit[vc]))
       else $error("bn_d2d_txq_chk: VC %0d credit taken with none pending", vc);
 
@@ -229,7 +248,7 @@ module bn_d2d_txq_chk #(
       end
 
       a_dlv_count :
-      assert property (@(posedge clk) disable iff (!rst_n) !down_q |-> int'(dlv) == delivered)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !down_q |-> int'(dlv) == delivered)
       else
         $error(
             "bn_d2d_txq_chk: VC %0d delivered count %0d, expected %0d",
@@ -243,20 +262,20 @@ module bn_d2d_txq_chk #(
         );
 
       a_pend_within_dlv :
-      assert property (@(posedge clk) disable iff (!rst_n) !down_q |-> pend <= dlv)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !down_q |-> pend <= dlv)
       else $error("bn_d2d_txq_chk: VC %0d has more credits pending than flits delivered", vc);
 
       c_drop :
-      cover property (@(posedge clk) disable iff (!rst_n) tq_drop_credit[vc]);
+      cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) tq_drop_credit[vc]);
     end
   endgenerate
 
   c_bypass :
-  cover property (@(posedge clk) disable iff (!rst_n) bypass && arrive);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) bypass && arrive);
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) int'(tq_count) == TXQ_DEPTH);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(tq_count) == TXQ_DEPTH);
   c_ram_stream :
-  cover property (@(posedge clk) disable iff (!rst_n) ram_re && pop ##1 ram_re && pop);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) ram_re && pop ##1 ram_re && pop);
 
 endmodule
 
