@@ -1,4 +1,5 @@
 +incdir+dv/d2d/link
+rtl/common/bn_reset_sync.v
 rtl/checkers/bn_fifo_chk.sv
 rtl/checkers/bn_rr_arb_chk.sv
 rtl/checkers/bn_input_unit_chk.sv

@@ -89,6 +89,15 @@ module tb_d2d_link_die #(
   link_t inject_link;
   logic [NUM_PORTS*NUM_VC-1:0] bench_credit;
 
+  // edges with rst_n low (A1, A2, ...) and high (E1, E2), and whether the adapter runs, which at
+  // power-on is judged from the third edge with rst_n low
+  int low_edges = 0;
+  int high_edges = 0;
+  bit powered = 1'b0;
+  bit reset_reported = 1'b0;
+  realtime rise_time = 0;
+  wire adapter_running = low_edges < (powered ? 2 : 3);
+
   // the router leaves reset through the same two-stage synchronizer as the adapter
   bn_reset_sync u_reset (
       .clk(clk),
@@ -190,7 +199,7 @@ module tb_d2d_link_die #(
       .NAME({NAME, " adapter"})
   ) u_apb (
       .clk(clk),
-      .running(running),
+      .running(adapter_running),
       .psel(psel),
       .penable(penable),
       .pwrite(pwrite),
@@ -296,20 +305,43 @@ module tb_d2d_link_die #(
     clear();
   end
 
-  // outputs in reset, from the first edge with rst_n low until the adapter runs
-  bit reset_seen = 1'b0;
-  bit reset_reported = 1'b0;
-
+  // The adapter takes rst_n through two stages at both of its edges. It runs as usual up to A2,
+  // its outputs are low in every cycle after A2 until E2, and its lanes from A3.
   always @(posedge clk) begin
-    if (rst_n === 1'b0) reset_seen <= 1'b1;
-    if (running === 1'b1) begin
+    rise_time = $realtime;
+    if (rst_n === 1'b0) begin
+      if (low_edges < 3) low_edges <= low_edges + 1;
+      high_edges <= 0;
+    end else begin
+      if (high_edges < 2) high_edges <= high_edges + 1;
+      if (high_edges == 1) begin
+        low_edges <= 0;
+        powered   <= 1'b1;
+      end
+    end
+    if (adapter_running) begin
       reset_reported <= 1'b0;
-    end else if (reset_seen && !reset_reported) begin
-      if (tx_lane !== '0 || fo_valid !== 1'b0 || co_credit !== '0 || st_link_up !== 1'b0 ||
-          st_link_down !== 1'b0 || st_epoch_held !== '0) begin
+    end else if (!reset_reported) begin
+      if (fo_valid !== 1'b0 || co_credit !== '0 || st_link_up !== 1'b0 || st_link_down !== 1'b0 ||
+          st_epoch_held !== '0 || (low_edges >= 3 && tx_lane !== '0)) begin
         fail($sformatf("%s adapter: lanes, flit out, credits or status not zero in reset", NAME));
         reset_reported <= 1'b1;
       end
+    end
+  end
+
+  // the lanes come from a register
+  always @(tx_lane) begin
+    if ($realtime > 0 && $realtime != rise_time) begin
+      fail($sformatf("%s adapter: tx_lane changed at %0.3f ns, between edges of clk", NAME,
+                     $realtime));
+    end
+  end
+
+  always @(posedge rst_n) begin
+    if ($realtime > 0 && low_edges < 3) begin
+      fail($sformatf("%s adapter: reset released after %0d edges, three are needed", NAME,
+                     low_edges));
     end
   end
 

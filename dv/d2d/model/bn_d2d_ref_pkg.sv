@@ -746,6 +746,7 @@ package bn_d2d_ref_pkg;
 
     longint sent;
     longint received;
+    longint lost_in_reset;
     longint sent_vc[NUM_VC];
     longint sent_epoch[NUM_EPOCHS];
     longint credits_back;
@@ -780,6 +781,7 @@ package bn_d2d_ref_pkg;
       last_vc = 0;
       sent = 0;
       received = 0;
+      lost_in_reset = 0;
       credits_back = 0;
       owed_history.delete();
       first_send_cycle = -1;

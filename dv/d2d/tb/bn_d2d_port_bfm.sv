@@ -4,6 +4,7 @@ module bn_d2d_port_bfm #(
     input int   side,
     input logic clk,
     input logic rst_n,
+    input logic running,
 
     // router output link into the adapter, and its credits
     output logic fi_valid,
@@ -30,7 +31,7 @@ module bn_d2d_port_bfm #(
   // side is a port rather than a parameter, so the C++ model holds one copy of this module
   /* verilator no_inline_module */
 
-  // the adapter's outputs are low until E2, the second edge after rst_n rises
+  // the adapter runs from the cycle after E2, the second edge after rst_n rises
   localparam int QUIET_EDGES = 2;
 
   int release_edges;
@@ -40,6 +41,22 @@ module bn_d2d_port_bfm #(
   // the router's own reset, once as it is asserted
   always @(negedge rst_n) begin
     if (ports[side] != null) ports[side].reset();
+  end
+
+  // Nothing comes out of an adapter in reset, from the cycle after A2 until E2. Up to A2 it runs
+  // while the router is in reset, and a flit that it delivers then is lost.
+  always @(posedge clk) begin
+    if (!rst_n && running && fo_valid === 1'b1 && ports[side] != null) ports[side].lost_in_reset++;
+    if (bn_tb_pkg::reset_checks && !running && (fo_valid !== 1'b0 || co_credit !== '0)) begin
+      fail($sformatf(
+           "end %s: fo_valid %b co_credit %b while the adapter is in reset",
+           side_name(
+               side
+           ),
+           fo_valid,
+           co_credit
+           ));
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -62,20 +79,8 @@ module bn_d2d_port_bfm #(
       port = ports[side];
       if (release_edges < QUIET_EDGES) release_edges <= release_edges + 1;
 
-      // Nothing comes out of an adapter in reset. At power-on this holds from the first edge with
-      // rst_n low, so the value sampled at that edge is not judged.
-      if (release_edges < QUIET_EDGES) begin
-        if (bn_tb_pkg::reset_checks && (fo_valid !== 1'b0 || co_credit !== '0)) begin
-          fail($sformatf(
-               "end %s: fo_valid %b co_credit %b while the adapter is in reset",
-               side_name(
-                   side
-               ),
-               fo_valid,
-               co_credit
-               ));
-        end
-      end else if (port != null) begin
+      // the router takes flits and credits once the adapter runs
+      if (release_edges >= QUIET_EDGES && port != null) begin
         if ($isunknown({fo_valid, co_credit})) begin
           fail($sformatf("end %s: fo_valid or co_credit unknown", side_name(side)));
         end

@@ -3,6 +3,7 @@
 
 typedef struct {
   bit crc_exact;
+  bit timer_below_ack;
   int retrains[SIDES];
   int train_fails_min[SIDES];
   int train_fails_max[SIDES];
@@ -16,11 +17,17 @@ bit [MAX_LANES-1:0] repaired[SIDES];
 bit [MAX_LANES-1:0] rx_map[SIDES];
 train_result_t planned[SIDES];
 
+// flits that each router had received when a one-end reset cut the far stream
+longint received_at_cut[SIDES];
+
 // counts at the last counter clear
 longint base_sent[SIDES];
 longint base_received[SIDES];
 longint base_corrupted[SIDES];
 longint base_clear_cycle;
+
+// edges from the fall of a one-end reset to the last delivery of that end's frames
+localparam int LAST_FRAME_EDGES = 7;
 
 // background traffic
 bit stream_on[SIDES];
@@ -53,6 +60,7 @@ endfunction
 function automatic expect_t quiet_link();
   expect_t e;
   e.crc_exact = 1'b1;
+  e.timer_below_ack = 1'b0;
   for (int s = 0; s < SIDES; s++) begin
     e.retrains[s] = 0;
     e.train_fails_min[s] = 0;
@@ -114,11 +122,21 @@ endtask
 
 // A reset of one end alone, with its die's router, asserted and released between edges. What
 // the reset end held is lost. An end that was ACTIVE since its own reset goes DOWN and drops
-// what it holds and what its router sends, and returns those credits itself.
-task automatic reset_end(int s, int cycles);  /*verilator no_inline_task*/
-  int other = 1 - s;
+// what it holds and what its router sends, and returns those credits itself. The reset falls
+// offset after the next edge.
+task automatic reset_end(int s, int cycles,
+                         realtime offset = CLOCK_HIGH / 3);  /*verilator no_inline_task*/
   @(posedge clk);
-  #(CLOCK_HIGH / 3);
+  #(offset);
+  reset_end_now(s, cycles);
+endtask
+
+// The reset end runs up to A2 and its last frame is on the lanes in the cycle after, so the far
+// end may deliver flits from it until LAST_FRAME_EDGES edges after rst_n falls.
+task automatic reset_end_now(int s, int cycles);  /*verilator no_inline_task*/
+  int other = 1 - s;
+  check(cycles > LAST_FRAME_EDGES, $sformatf(
+        "a one-end reset of %0d edges, the bench needs more than %0d", cycles, LAST_FRAME_EDGES));
   rst_n[s] = 1'b0;
   if (been_active[other]) begin
     streams[other].cut();
@@ -133,11 +151,11 @@ task automatic reset_end(int s, int cycles);  /*verilator no_inline_task*/
   end
   model_reset_end(s);
 
-  // a frame that the far end registered before the reset is still delivered
-  repeat (3) @(posedge clk);
+  repeat (LAST_FRAME_EDGES) @(posedge clk);
   streams[s].cut();
   streams[s].dropping = 1'b0;
-  repeat (cycles - 3) @(posedge clk);
+  received_at_cut[other] = ports[other].received;
+  repeat (cycles - LAST_FRAME_EDGES) @(posedge clk);
   #(CLOCK_HIGH / 2);
   rst_n[s] = 1'b1;
 endtask
@@ -524,7 +542,11 @@ task automatic check_counters(expect_t e, string what);  /*verilator no_inline_t
       check_range({where, " NAK_RX, up to the NAK frames of the far end"}, v[s][CNT_NAK_RX], 0,
                   v[other][CNT_NAK_TX]);
     end
-    if (v[s][CNT_CRC_ERR] == 0 && v[other][CNT_CRC_ERR] == 0 && !retrained) begin
+    if (v[s][CNT_CRC_ERR] == 0 && v[other][CNT_CRC_ERR] == 0 && !retrained &&
+        e.timer_below_ack) begin
+      check_value({where, " REWINDS on a clean link, each by the replay timer"}, v[s][CNT_REWINDS],
+                  v[s][CNT_TIMEOUTS]);
+    end else if (v[s][CNT_CRC_ERR] == 0 && v[other][CNT_CRC_ERR] == 0 && !retrained) begin
       check_value({where, " REWINDS on a clean link"}, v[s][CNT_REWINDS], 0);
       check_value({where, " TIMEOUTS on a clean link"}, v[s][CNT_TIMEOUTS], 0);
     end else begin

@@ -57,6 +57,11 @@ module tb_d2d #(
 
   longint cycle_budget = 200000;
   int release_edges[SIDES];
+  int low_edges[SIDES];
+  bit powered[SIDES];
+  realtime rise_time = 0;
+  longint lane_changes_off_edge[SIDES] = '{0, 0};
+  longint active_exits[SIDES] = '{0, 0};
   longint e2_edge[SIDES];
   bit been_active[SIDES];
   event started[SIDES];
@@ -170,6 +175,7 @@ module tb_d2d #(
       .side(SIDE_A),
       .clk(clk),
       .rst_n(rst_n[SIDE_A]),
+      .running(running[SIDE_A]),
       .fi_valid(fi_valid[SIDE_A]),
       .fi_vc(fi_vc[SIDE_A]),
       .fi_head(fi_head[SIDE_A]),
@@ -194,6 +200,7 @@ module tb_d2d #(
       .side(SIDE_B),
       .clk(clk),
       .rst_n(rst_n[SIDE_B]),
+      .running(running[SIDE_B]),
       .fi_valid(fi_valid[SIDE_B]),
       .fi_vc(fi_vc[SIDE_B]),
       .fi_head(fi_head[SIDE_B]),
@@ -247,20 +254,26 @@ module tb_d2d #(
   end
 
   always @(posedge clk) begin
+    rise_time = $realtime;
     cycle <= cycle + 1;
     bn_tb_pkg::reset_checks <= 1'b1;
     if (cycle == cycle_budget) watchdog();
   end
 
-  // edges since each end's reset was released, and what an end in reset drives
+  // Edges with rst_n low (A1, A2, ...) and high (E1, E2, ...) at each end. The adapter takes
+  // its reset through two stages at both edges of rst_n, so it runs as usual up to A2 and again
+  // from the cycle after E2.
   for (genvar s = 0; s < SIDES; s++) begin : g_side
-    always @(posedge clk or negedge rst_n[s]) begin
+    always @(posedge clk) begin
       if (!rst_n[s]) begin
+        if (low_edges[s] < 3) low_edges[s] <= low_edges[s] + 1;
         release_edges[s] <= 0;
         been_active[s]   <= 1'b0;
       end else begin
         if (release_edges[s] < 3) release_edges[s] <= release_edges[s] + 1;
         if (release_edges[s] == 1) begin
+          low_edges[s] <= 0;
+          powered[s]   <= 1'b1;
           // set before the event, so that a process woken by it reads this edge's count in every
           // simulator, whichever order it runs in with the cycle counter's update
           e2_edge[s] = cycle;
@@ -270,28 +283,50 @@ module tb_d2d #(
       end
     end
 
-    assign running[s] = rst_n[s] && release_edges[s] >= 2;
+    // Whether the adapter ran in the cycle that ends at this edge. At power-on its outputs are
+    // judged only from the third edge with rst_n low.
+    assign running[s] = low_edges[s] < (powered[s] ? 2 : 3);
 
-    // link status changes, for the log
+    // link status changes for the log, and exits from ACTIVE other than by reset
     always @(posedge clk) begin
       logic [1:0] last;
       if ({link_up[s], link_down[s]} !== last && rst_n[s] === 1'b1) begin
         $display("cycle %0d: end %s st_link_up %b st_link_down %b", cycle, side_name(s),
                  link_up[s], link_down[s]);
+        if (last[1] === 1'b1) active_exits[s]++;
       end
       last = {link_up[s], link_down[s]};
     end
 
+    // status low in every cycle after A2 until E2, lanes all zero from A3
     always @(posedge clk) begin
-      if (bn_tb_pkg::reset_checks && (!rst_n[s] || release_edges[s] < 2)) begin
-        if (tx_lane[s] !== '0 || link_up[s] !== 1'b0 || link_down[s] !== 1'b0) begin
-          fail($sformatf(
-               "end %s: lanes or status driven while the adapter is in reset", side_name(s)));
+      if (bn_tb_pkg::reset_checks && !running[s]) begin
+        if (link_up[s] !== 1'b0 || link_down[s] !== 1'b0 || epoch_held[s] !== '0) begin
+          fail($sformatf("end %s: status driven while the adapter is in reset", side_name(s)));
         end
-      end else if (bn_tb_pkg::reset_checks) begin
+        if (low_edges[s] >= 3 && tx_lane[s] !== '0) begin
+          fail($sformatf("end %s: lanes driven while the adapter is in reset", side_name(s)));
+        end
+      end else if (bn_tb_pkg::reset_checks && powered[s]) begin
         if ($isunknown({tx_lane[s], link_up[s], link_down[s], epoch_held[s]})) begin
           fail($sformatf("end %s: unknown lanes or status", side_name(s)));
         end
+      end
+    end
+
+    // the lanes come from a register, also while rst_n falls between edges
+    always @(tx_lane[s]) begin
+      if ($realtime > 0 && $realtime != rise_time) begin
+        lane_changes_off_edge[s]++;
+        fail($sformatf("end %s: tx_lane changed at %0.3f ns, between edges of clk",
+                       side_name(s), $realtime));
+      end
+    end
+
+    always @(posedge rst_n[s]) begin
+      if ($realtime > 0 && low_edges[s] < 3) begin
+        fail($sformatf("end %s: reset released after %0d edges, three are needed", side_name(s),
+                       low_edges[s]));
       end
     end
   end
@@ -309,6 +344,7 @@ module tb_d2d #(
   `include "d2d_corners.svh"
   `include "d2d_train_corners.svh"
   `include "d2d_model_cases.svh"
+  `include "d2d_limits.svh"
 
   task automatic summary();  /*verilator no_inline_task*/
     longint failed = checks_failed + bn_tb_pkg::errors;
@@ -419,6 +455,13 @@ module tb_d2d #(
       "tack_in_req": test_tack_in_req();
       "treq_in_pattern": test_treq_in_pattern();
       "guard_frame": test_guard_frame();
+      "timer_zero": test_timer_zero();
+      "timer_zero_replay": test_timer_zero_replay();
+      "timer_below_ack": test_timer_below_ack();
+      "fail_cut": test_fail_cut();
+      "attempts_written": test_attempts_written();
+      "timeout_written": test_timeout_written();
+      "reset_off_edge": test_reset_off_edge();
       default: fail($sformatf("no test named %s", test_name));
     endcase
 

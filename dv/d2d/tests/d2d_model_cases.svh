@@ -222,13 +222,8 @@ task automatic fresh_mixed_case(int lost, string what);  /*verilator no_inline_t
       reg_write(SIDE_B, DREG_CTRL, (1 << DCTRL_AUTO_REPAIR) | (1 << DCTRL_RETRAIN));
       wait_words(1, WORD_TREQ, 1, 400, what);
       if (lost == 1) bond.kill_words(1, WORD_TREQ, 1);
-      fork
-        reset_end(SIDE_B, 8);
-        begin
-          wait (rst_n[SIDE_B] === 1'b0);
-          received_a = ports[SIDE_A].received;
-        end
-      join
+      reset_end(SIDE_B, 8);
+      received_a = received_at_cut[SIDE_A];
       if (lost == 2) begin
         wait_words(1, WORD_TREQ, 2, 200, what);
         bond.kill_words(1, WORD_TREQ, 1);
@@ -570,30 +565,6 @@ task automatic test_treq_in_pattern();  /*verilator no_inline_task*/
   credit_mode(SIDE_B, CREDIT_DELAYED, 1, 10);
   treq_in_pattern_case(1'b0, "treq_in_pattern: B starts again in PRBS");
   treq_in_pattern_case(1'b1, "treq_in_pattern: B starts again in ACK");
-endtask
-
-// reset_end without its wait for the next edge, for a reset that must fall in a given cycle
-task automatic reset_end_now(int s, int cycles);  /*verilator no_inline_task*/
-  int other = 1 - s;
-  rst_n[s] = 1'b0;
-  if (been_active[other]) begin
-    streams[other].cut();
-    streams[other].dropping = 1'b1;
-    streams[s].credits_checked = 1'b0;
-    streams[other].credits_checked = 1'b0;
-  end else begin
-    for (int d = 0; d < SIDES; d++) begin
-      streams[d].credits_checked = 1'b1;
-      streams[d].rebase_credits();
-    end
-  end
-  model_reset_end(s);
-  repeat (3) @(posedge clk);
-  streams[s].cut();
-  streams[s].dropping = 1'b0;
-  repeat (cycles - 3) @(posedge clk);
-  #(CLOCK_HIGH / 2);
-  rst_n[s] = 1'b1;
 endtask
 
 // A good frame in the guard makes an end ACTIVE. B's first READY word is corrupted, so B enters

@@ -118,6 +118,7 @@ task automatic test_reset_one(int r);  /*verilator no_inline_task*/
   longint waited;
   longint received_at_reset;
   longint sent_by_survivor;
+  longint dropped_min;
   longint delivered_from_survivor;
   longint start_edge;
   bit [7:0] survivor_allowed = (1 << ERR_FAR_RESET) | (1 << ERR_REWIND_LIMIT);
@@ -143,13 +144,8 @@ task automatic test_reset_one(int r);  /*verilator no_inline_task*/
 
   // the reset, and an access in the first cycle after it
   for (int d = 0; d < SIDES; d++) bond.clear_log(d);
-  fork
-    reset_end(r, 8);
-    begin
-      wait (rst_n[r] === 1'b0);
-      received_at_reset = ports[s].received;
-    end
-  join
+  reset_end(r, 8);
+  received_at_reset = received_at_cut[s];
   delivered_from_survivor = streams[s].delivered;
   wait_start(r);
   reg_read(r, DREG_STATUS, value);
@@ -186,7 +182,7 @@ task automatic test_reset_one(int r);  /*verilator no_inline_task*/
     end
   join
   stream_on[r] = 1'b0;
-  check_value({what, ": flits delivered at the survivor after the far reset"},
+  check_value({what, ": flits delivered at the survivor after the reset end's last frame"},
               ports[s].received - received_at_reset, 0);
   check_value({what, ": flits delivered at the reset end"}, ports[r].received, 0);
   check(bond.words_seen(s, WORD_DOWN) >= 1, {what, ": the survivor answers training with DOWN"});
@@ -195,11 +191,12 @@ task automatic test_reset_one(int r);  /*verilator no_inline_task*/
   expect_errors(r, 1 << ERR_FAR_DOWN, reset_allowed, what);
 
   // Dropped flits: those of the survivor that the reset end never acknowledged. The last few
-  // delivered before the reset may have had their acknowledgment cut by it.
+  // delivered before the reset may have had their acknowledgment cut by it, and those that the
+  // reset end delivered to its router in reset are lost without a drop.
   sent_by_survivor = ports[s].sent - base_sent[s];
+  dropped_min = sent_by_survivor - delivered_from_survivor - ports[r].lost_in_reset;
   read_counter(s, CNT_DROPPED, value);
-  check_range({what, ": survivor DROPPED"}, value, sent_by_survivor - delivered_from_survivor,
-              sent_by_survivor - delivered_from_survivor + 8);
+  check_range({what, ": survivor DROPPED"}, value, dropped_min, dropped_min + 8);
   read_counter(s, CNT_FLITS_TX, value);
   check_range({what, ": survivor FLITS_TX"}, value, delivered_from_survivor, sent_by_survivor);
   read_counter(s, CNT_RETRAINS, value);
