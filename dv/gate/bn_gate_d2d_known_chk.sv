@@ -13,16 +13,22 @@ module bn_gate_d2d_known_chk #(
     input logic [1:0] st_epoch_held
 );
 
-  wire [LANES+13:0] held_low = {
-    tx_lane, fo_valid, co_credit, st_link_up, st_link_down, st_epoch_held, pready
-  };
+  wire [13:0] ports_low = {fo_valid, co_credit, st_link_up, st_link_down, st_epoch_held, pready};
+  wire [LANES+13:0] held_low = {tx_lane, ports_low};
 
-  // E1 and E2 are the first two rising edges with rst_n high
+  // A1, A2 and A3 are the first three rising edges with rst_n low, E1 and E2 the first two with it
+  // high again. The ports are low from A2 and the lanes from A3 until E2.
+  int low_edges = 0;
   int release_edges = 0;
-  bit reset_seen = 1'b0;
   bit started = 1'b0;
   int known_cycles = 0;
   int reset_cycles = 0;
+
+  always @(negedge rst_n) low_edges <= 0;
+
+  always @(posedge clk) begin
+    if (!rst_n && low_edges < 3) low_edges <= low_edges + 1;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -33,17 +39,21 @@ module bn_gate_d2d_known_chk #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) reset_seen <= 1'b1;
     if (release_edges == 2) started <= 1'b1;
   end
 
   // a sample at an edge sees the cycle before it
-  wire in_reset = reset_seen && release_edges < 2;
+  wire in_reset = low_edges >= 2 && release_edges < 2;
+  wire lanes_in_reset = low_edges >= 3 && release_edges < 2;
   wire running = started || release_edges == 2;
 
   a_low_in_reset :
-  assert property (@(posedge clk) in_reset |-> held_low === '0)
-  else $error("bn_gate_d2d_known_chk: an output is not low in reset: %h", $sampled(held_low));
+  assert property (@(posedge clk) in_reset |-> ports_low === '0)
+  else $error("bn_gate_d2d_known_chk: an output is not low in reset: %h", $sampled(ports_low));
+
+  a_lanes_low_in_reset :
+  assert property (@(posedge clk) lanes_in_reset |-> tx_lane === '0)
+  else $error("bn_gate_d2d_known_chk: a lane is not low in reset: %h", $sampled(tx_lane));
 
   a_known_after_reset :
   assert property (@(posedge clk) running |-> !$isunknown({held_low, pslverr}))
