@@ -611,7 +611,7 @@ A rewind starts for any of these reasons:
   each progress and at each rewind start. When it reaches ``REPLAY_TIMEOUT``, or 65,536 for a value
   of 0, a rewind starts. A value of 1 to 7 is below the ACK round trip of 8 cycles and rewinds
   before the first ACK of a frame returns, so delivery stays exactly once and in order, at a lower
-  rate.
+  rate. A ``RETRAIN_REWINDS`` that such rewinds reach within one round trip also asks for retrains.
 * The end of the ACTIVE guard. The sender rewinds to the oldest unacknowledged frame when it enters
   the ACTIVE state, so frames lost during training are sent again.
 
