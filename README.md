@@ -100,7 +100,8 @@ so a pair fits any Z link between two `bn_router` ports.
   syndrome of single-bit errors; retraining under traffic without a reset.
 - Training on a voted channel that counts a bit only when at most eight lanes dissent, with
   training words that carry their own CRC, FRESH handling and DOWN after a reset of the far end
-  alone, which returns every credit to the local router.
+  alone, which returns every credit to the local router. The reset is synchronized on both edges,
+  so the lanes change only after clock edges even when a die is reset alone.
 - Flit in to flit out and credit in to credit out in 4 cycles, and status flags of the epochs of
   the flits held, for a mesh that counts them in its drain detection.
 
@@ -135,9 +136,9 @@ target's log, exit status and run time.
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test | yes |
 | `make formal` | SymbiYosys proofs of the allocator, one router, the home node and the die-to-die adapter at a small size | yes |
 | `make coverage` | line and branch coverage of `rtl/` and the plan's cover points under Verilator, the home node and the adapter reported apart from the NoC, failing below 90% or, for the home and the adapter, on an unreached cover point | yes |
-| `make synth-router` | synthesis of the interior router (node 21) at 2.777 ns against the ASAP7 slow corner | no |
-| `make synth-home` | synthesis of the home node at 2.777 ns against the slow corner, with its RAMs as macros | no |
-| `make synth-d2d` | synthesis of the adapter at 2.777 ns against the slow corner, with its RAMs as macros | no |
+| `make synth-router` | synthesis of the interior router (node 21) at 2.777 ns against the ASAP7 slow corner, failing on a negative or missing slack | no |
+| `make synth-home` | synthesis of the home node at 2.777 ns against the slow corner, with its RAMs as macros, failing in the same way | no |
+| `make synth-d2d` | synthesis of the adapter at 2.777 ns against the slow corner, with its RAMs as macros, failing in the same way | no |
 | `make synth` | synthesis of the 4x4x4 mesh, each of the 64 tiles alone and then the top with the tiles as black boxes | no |
 | `make pnr` | layout of the interior router, the whole 2x2x2 mesh and the whole home node under the stock OpenROAD flow, checked by `syn/check_layout.py` | no |
 | `make pnr-noc2_hier`, `make pnr-home_units` | the same layouts of the 2x2x2 mesh and of the home node with the tiles, or the home's units, kept as modules | no |
@@ -157,13 +158,17 @@ wire and 70% for the receiver, in `syn/bn_tile.sdc` and `syn/bn_noc.sdc`, and ea
 own side. `make pnr` lays out both designs whole, because the 2x2x2 mesh is the reduced size of the
 block, and the home node whole with its RAM macros (`syn/config_home.mk`). Its port delays count
 from the clock's arrival at a register of the block, since the neighbours and agents sit on the same
-clock tree (`syn/bn_layout.sdc`, `syn/bn_home.sdc`). The hierarchical layouts keep each tile, or
-each unit of the home, as a module with its own ports, so that the equivalence checker can prove
-the routed netlist piece by piece (`tools/README.rst`).
+clock tree (`syn/bn_layout.sdc`, `syn/bn_home.sdc`). Every constraint file pairs its minimum port
+delays: each output is held for 1% of the period (27.8 ps) after the clock edge, and each input
+assumes no more, so the hold checks of two blocks that meet add up. The hierarchical layouts keep
+each tile, or each unit of the home, as a module with its own ports, so that the equivalence
+checker can prove the routed netlist piece by piece (`tools/README.rst`).
 
 ## Measured results
 
-All figures below were measured on the release RTL unless the row says otherwise.
+All figures below were measured on the release RTL unless the row says otherwise. The layout,
+equivalence and gate-level rows were measured again on that RTL after the constraint files paired
+their minimum port delays.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
@@ -177,19 +182,20 @@ All figures below were measured on the release RTL unless the row says otherwise
 | proofs on the 2x2x2 mesh | pass | multicast delivery passes at depth 24 (379 s) and with up to four receive stalls at depth 28 (523 s); the drain proof passes at depth 44, the first four cycles in which a switch can happen (439 s), and at depth 68, two sweeps further (338 s); the four reach jobs fail where they must; `noc_drain_deep` is undecided (see known issues) | `make formal-mesh` |
 | line and branch coverage of `rtl/` outside `rtl/home` and `rtl/d2d` | at least 90% | 98.9% of line points (3,106 of 3,141) and 99.9% of branch points (4,295 of 4,298), each parameter set counted, at 2x2x2; 51 of 51 cover points. The shared RAM wrapper's 32-deep branch, which the adapter uses, adds 8 line points here (3,098 of 3,133 before) | `make coverage` |
 | CI run | an aim of 30 minutes | 1,479 s with 4 job slots and 2 for coverage, on a clean clone of release 1.1 with an empty HOME on an otherwise idle machine of 8 cores and 24 GB (1,165 s for release 1.0) | `.ci/run` |
-| interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +341.7 ps, 120,215 cells, 17,770 µm² | `make synth-router` |
+| interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +341.7 ps, 120,215 cells, 17,770 µm², checked by the target | `make synth-router` |
 | 4x4x4 mesh at 2.777 ns, slow corner | no negative slack | +6.3 ps worst (router of tile 26); every NI +35.8 ps or more, controller +1,112.6 ps, top +473.0 ps; 7,126,534 cells, 1,044,500 µm²; 2,673 s | `make synth` |
-| layout of the interior router (node 21) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 131,211 cells, 52.7% utilization, WC setup +981.9 ps and hold +60.0 ps, BC setup +1,506.3 ps and hold +24.7 ps, 0 DRC violations, 0 unrouted nets, 202 s | `make pnr` |
-| layout of the 2x2x2 mesh | as above | passes: 659,929 cells, 52.6% utilization, WC setup +507.7 ps and hold +61.3 ps, BC setup +817.7 ps and hold +23.7 ps, 0 DRC violations, 0 unrouted nets, 1,120 s | `make pnr` |
-| equivalence of the interior router with its RTL | proved | synthesized netlist proved equal (53 s), routed netlist proved equal (49 s) | `make eq-router`, `make eq-routed` |
-| layout of the 2x2x2 mesh with the tiles kept as modules | as above | passes: 684,630 cells, 53.0% utilization, WC setup +369.8 ps and hold +52.5 ps, BC setup +750.3 ps and hold +21.0 ps, 0 DRC violations, 0 unrouted nets, 1,365 s | `make pnr-noc2_hier` |
-| equivalence of the 2x2x2 mesh with its RTL | proved | proved on the layout that keeps the tiles as modules: each of the eight tiles (30 to 37 s) and the top's wiring with the tiles as boxes (14 s, control rule off); the flat netlists stay undecided (see known issues) | `make eq-routed-noc2-tiles` |
-| synthesized 2x2x2 netlist from X | passes one top-level test, control outputs known after reset | passes `gate_mix` (443 sends, 793 of 793 copies delivered, a GO under traffic, link counters against the model) four-state from X, and every send ready, receive valid, `pready` and `pslverr` is known from the cycle after reset release; 174 s with synthesis | `make gate` |
+| layout of the interior router (node 21) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 131,718 cells, 52.9% utilization, WC setup +984.0 ps and hold +26.7 ps, BC setup +1,503.4 ps and hold +18.8 ps, 0 DRC violations, 0 unrouted nets, 142 s | `make pnr` |
+| layout of the 2x2x2 mesh | as above | passes: 672,855 cells, 53.2% utilization, WC setup +397.6 ps and hold +16.3 ps, BC setup +763.8 ps and hold +12.8 ps, 0 DRC violations, 0 unrouted nets, 639 s | `make pnr` |
+| equivalence of the interior router with its RTL | proved | synthesized netlist proved equal (36 s), routed netlist proved equal (62 s, the router half of `make eq-routed`) | `make eq-router`, `make eq-routed` |
+| layout of the 2x2x2 mesh with the tiles kept as modules | as above | passes: 692,248 cells, 53.3% utilization, WC setup +395.7 ps and hold +26.9 ps, BC setup +763.6 ps and hold +9.8 ps, 0 DRC violations, 0 unrouted nets, 758 s | `make pnr-noc2_hier` |
+| equivalence of the 2x2x2 mesh with its RTL | proved | proved on the layout that keeps the tiles as modules: each of the eight tiles (18 to 50 s) and the top's wiring with the tiles as boxes (11 s, control rule off); the flat netlists stay undecided (see known issues) | `make eq-routed-noc2-tiles` |
+| synthesized 2x2x2 netlist from X | passes one top-level test, control outputs known after reset | passes `gate_mix` (443 sends, 793 of 793 copies delivered, a GO under traffic, link counters against the model) four-state from X, and every send ready, receive valid, `pready` and `pslverr` is known from the cycle after reset release; 154 s with synthesis | `make gate` |
 | drain protocol model | no error | no error and liveness holds in 132,314 states (52 s) | `make model` |
 
 ### Home node
 
-Measured on the release RTL of version 1.1.
+Measured on the release RTL of version 1.1. The layout, equivalence and gate-level rows were
+measured again on that RTL after the constraint files paired their minimum port delays.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
@@ -204,9 +210,9 @@ Measured on the release RTL of version 1.1.
 | line and branch coverage of `rtl/home` | at least 90%, and every cover point of the home's plan | 99.6% of line points (237 of 238) and 99.8% of branch points (401 of 402), no exclusion; 66 of 66 cover points | `make coverage` |
 | deliberate one-line test bugs M32 to M62 (M47 left the table with its line) | every one caught, proved equivalent or waived (at most two) | 28 caught, 2 waived (M40 and M41, reset values that no port can see, reasons in `dv/mutants/waived.txt`); all 30 run in CI | `make mutants` |
 | home node at 2.777 ns, ASAP7 slow corner | no negative slack | +94.6 ps (+75 ps by the synthesis's layout estimate), 66,459 cells with 21 macros, 21,745 µm² | `make synth-home` |
-| layout of the whole home node with its 21 RAM macros | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 76,563 cells, 51.9% utilization, WC setup +1,112.9 ps and hold +61.6 ps, BC setup +1,589.2 ps and hold +21.2 ps, 0 DRC violations, 0 unrouted nets, 227 s | `make pnr` (`pnr-home`) |
-| layout of the home node with its units kept as modules | as above | passes: 76,872 cells, 51.7% utilization, WC setup +957.0 ps and hold +62.9 ps, BC setup +1,523.3 ps and hold +24.8 ps, 0 DRC violations, 0 unrouted nets, 268 s | `make pnr-home_units` |
-| equivalence of the routed home node with its RTL, macros at their pins | proved | proved on the layout that keeps the units as modules: each of the 11 units (the transaction table in 276 s, every other unit within 4 s; the line buffer with the control rule off) and the top's wiring with the units as boxes; the whole synthesized and flat routed netlists are undecided (exit 2 after 925 s and 927 s, see known issues) | `make eq-routed-home-units`, `make eq-home`, `make eq-routed-home` |
+| layout of the whole home node with its 21 RAM macros | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 77,779 cells, 52.1% utilization, WC setup +1,044.8 ps and hold +21.3 ps, BC setup +1,571.1 ps and hold +18.7 ps, 0 DRC violations, 0 unrouted nets, 208 s | `make pnr` (`pnr-home`) |
+| layout of the home node with its units kept as modules | as above | passes: 77,939 cells, 52.1% utilization, WC setup +1,043.0 ps and hold +18.2 ps, BC setup +1,556.4 ps and hold +11.1 ps, 0 DRC violations, 0 unrouted nets, 217 s | `make pnr-home_units` |
+| equivalence of the routed home node with its RTL, macros at their pins | proved | proved on the layout that keeps the units as modules: each of the 11 units (the transaction table in 202 s, every other unit within 4 s; the line buffer with the control rule off) and the top's wiring with the units as boxes; the whole synthesized and flat routed netlists were undecided on the layouts before the port hold budgets were paired (exit 2 after 925 s and 927 s, see known issues) | `make eq-routed-home-units`, `make eq-home`, `make eq-routed-home` |
 | synthesized home netlist from X | passes one standalone test, control outputs known after reset | passes `gate_mix` (each request type, a back-invalidation, an error; 399 checks) four-state from X, and every control output is known from the cycle after reset release | `make gate-home` |
 | proofs at 2 sets of 2 ways and 4 entries | pass, bounded proofs with their depth | unbounded: ack count floor, intake room, one lookup per set, wake-up in the cycle after a release, intake queue and snoop sender; bounded at 28 cycles: one active entry per line, acks in before completion; their reach jobs fail where they must and 10 cover states are reached (13 jobs) | `make formal` |
 | longer proofs at the same size | as above | pass: one active entry per line at 32 cycles, with refused requests as well, acks at 32, memory IDs at 32, responses owed at 18; the bound on a READY entry's wait for its lookup is undecided in 1,800 s | `make formal-home` |
@@ -225,16 +231,16 @@ testbench's bond model at the default size (184 lanes in four groups of two spar
 | throughput at one corrupted frame in 1,000 | at least 0.95 flits per cycle | 0.988 and 0.987 | `make test` (`d2d/throughput_err`) |
 | recovery after one corrupted frame | in-order delivery within 16 cycles of its arrival | 10 cycles | `make test` (`d2d/recovery`) |
 | traffic after a retrain trigger | within 1,000 cycles, nothing lost, duplicated or reordered | 594 cycles, every flit once and in order | `make test` (`d2d/retrain_time`) |
-| standalone, link and unit tests | all pass | 52 of 52 standalone runs, 9 of 9 link runs (two `bn_router` instances joined on their Z ports) and 6 unit testbenches pass | `make test` |
+| standalone, link and unit tests | all pass | 59 of 59 standalone runs, 9 of 9 link runs (two `bn_router` instances joined on their Z ports) and 6 unit testbenches pass | `make test` |
 | deliberate one-line test bugs M63 to M98 (30 rows; M67, M68, M71, M72, M85 and M88 left the table, see below) | every one caught, proved equivalent or waived (at most two) | 27 caught, 2 proved equivalent (M74, M89), 1 waived (M76, reason in `dv/mutants/waived.txt`); all 30 run in CI | `make mutants` |
-| adapter at 2.777 ns, ASAP7 slow corner | no negative slack | +474.6 ps, 38,482 cells with 7 macros, 6,704 µm² | `make synth-d2d` |
-| layout of the whole adapter with its 7 RAM macros | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 41,457 cells, 52.5% utilization, WC setup +919.2 ps and hold +64.1 ps, BC setup +1,014.1 ps and hold +22.7 ps, 0 DRC violations, 0 unrouted nets, 208 s | `make pnr` (`pnr-d2d`) |
-| layout of the adapter with its units kept as modules | as above | passes: 42,095 cells, 52.4% utilization, WC setup +813.9 ps and hold +64.3 ps, BC setup +994.9 ps and hold +28.9 ps, 0 DRC violations, 0 unrouted nets, 282 s | `make pnr-d2d_units` |
-| equivalence of the routed adapter with its RTL, macros at their pins | proved | proved on the layout that keeps the units as modules: each of the 7 units (2 to 10 s) and the top's wiring with the units as boxes (2 s); the whole synthesized and flat routed netlists are undecided (exit 2 after 1,506 s and 1,531 s of 1,800 s, see known issues) | `make eq-routed-d2d-units`, `make eq-d2d`, `make eq-routed-d2d` |
+| adapter at 2.777 ns, ASAP7 slow corner | no negative slack | +220.1 ps (+51 ps by the synthesis's layout estimate), 38,504 cells with 7 macros, 6,685 µm² | `make synth-d2d` |
+| layout of the whole adapter with its 7 RAM macros | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 40,785 cells, 52.7% utilization, WC setup +866.0 ps and hold +40.2 ps, BC setup +988.8 ps and hold +9.6 ps, 0 DRC violations, 0 unrouted nets, 74 s | `make pnr` (`pnr-d2d`) |
+| layout of the adapter with its units kept as modules | as above | passes: 42,692 cells, 52.7% utilization, WC setup +897.3 ps and hold +22.8 ps, BC setup +1,016.1 ps and hold +16.7 ps, 0 DRC violations, 0 unrouted nets, 95 s | `make pnr-d2d_units` |
+| equivalence of the routed adapter with its RTL, macros at their pins | proved | proved on the layout that keeps the units as modules: each of the 7 units (within 3 s) and the top's wiring with the units as boxes (under 1 s); the whole synthesized and flat routed netlists are undecided (exit 2 after 1,506 s and 1,531 s of 1,800 s, see known issues) | `make eq-routed-d2d-units`, `make eq-d2d`, `make eq-routed-d2d` |
 | proofs at the small size (8-bit flits, 4-entry replay buffer, 8-entry TX queue) | pass, bounded proofs with their depth | unbounded: exactly-once in-order delivery across corrupting channels, the acknowledgment window and one-port replay buffer, the TX queue's order, bound and credit counts, the frame CRC against up to three flipped bits; bounded: credit conservation across the pair and DOWN after a one-end reset at 16 cycles, delivery within 21 cycles once errors stop at 38; the reach job fails where it must and every cover state is reached (13 jobs, 235 s) | `make formal` |
 | longer proofs at the same size | as above | pass: CRC bursts of up to 16 bits (173 s), the delivery bound at 44 cycles (1,074 s), the pair's credits with flits both ways and the one-end reset at 20 cycles (706 s and 657 s) | `make formal-d2d` |
-| line and branch coverage of `rtl/d2d` | at least 90%, and every cover point of the adapter's plan | 98.2% of line points (480 of 489) and 97.5% of branch points (729 of 748), no exclusion beyond the elaboration-only functions; 121 of 121 cover points of the plan and the bound checkers | `make coverage` |
-| link message and replay pointer models | no error | both pass: link messages in 664,496, 421,760, 314,605 and 1,261,635 states (training, sequence wrap, two frames in flight, resets), pointers in 512,590, 313,097 and 1,482,116 states; the variants with the earlier training rules, a holdoff of 6 or 8 cycles or a replay timeout of 7 fail as they must | `make model` |
+| line and branch coverage of `rtl/d2d` | at least 90%, and every cover point of the adapter's plan | 98.2% of line points (480 of 489) and 97.6% of branch points (730 of 748), no exclusion beyond the elaboration-only functions; 127 of 127 cover points of the plan and the bound checkers | `make coverage` |
+| link message and replay pointer models | no error | both pass: link messages in 664,496, 421,760, 314,605 and 1,261,635 states (training, sequence wrap, two frames in flight, resets), pointers in 512,590, 313,097 and 1,482,116 states; the variants with the earlier training rules, a holdoff of 6 or 8 cycles or a replay timeout of 7 fail as they must, the last only on its check that the timer never expires before the first error (827,942 states without that check) | `make model` |
 | synthesized adapter netlist from X | passes one standalone test, control outputs known after reset | passes `gate_mix` (traffic both ways, one corrupted frame replayed, one retrain that maps out a degrading lane; 111 checks) four-state from X, and every control output is known from the cycle after reset release | `make gate-d2d` |
 
 M67, M68 and M88 left the mutant table because they do not build (two stop elaboration, and the
@@ -293,7 +299,7 @@ routed home netlist. Each is listed under known issues.
 
 | issue | reason |
 |---|---|
-| The flat 2x2x2 netlists are not proved equal to their RTL | Three runs on flat netlists ended without an answer, each on an earlier form of the NI: two on the synthesized netlist (598k cells), one without a named reset after 2,609 s and one with the reset at its 3,600 s budget, and one on the routed netlist with registers that no reset sets chosen after reset, at its 5,400 s budget. The layout that keeps the tiles as modules is proved tile by tile instead (`make eq-routed-noc2-tiles`). Its top is checked with the control rule off, because the checker finds no partner of its own for the reset synchronizer's `rs_sync_q`. That layout keeps about 3,670 cells whose outputs the other side of a tile port never reads, which the flat layout removes, and its hook replaces the flow's dead-logic removal, so a change in the stock flow could undo it. |
+| The flat 2x2x2 netlists are not proved equal to their RTL | Three runs on flat netlists ended without an answer, each on an earlier form of the NI, and none was run on the current layout: two on the synthesized netlist (598k cells), one without a named reset after 2,609 s and one with the reset at its 3,600 s budget, and one on the routed netlist with registers that no reset sets chosen after reset, at its 5,400 s budget. The layout that keeps the tiles as modules is proved tile by tile instead (`make eq-routed-noc2-tiles`). Its top is checked with the control rule off, because the checker finds no partner of its own for the reset synchronizer's `rs_sync_q`. That layout keeps about 3,670 cells whose outputs the other side of a tile port never reads, which the flat layout removes, and its hook replaces the flow's dead-logic removal, so a change in the stock flow could undo it. |
 | The deep drain proof is undecided | `noc_drain_deep` (bound 72, with RSP lines and a followed message) clears cycles 0 to 41 in 11 minutes but not cycle 42 within its 30-minute limit, so `make formal-mesh` fails on it. After signal correspondence it cleared cycle 42 in 24 minutes and not cycle 43 within 50. Without RSP traffic the drain property holds to depth 68 (`noc_drain_long`), two sweeps past the first switch, and `bn_deliver_chk` and `bn_noc_chk` assert it with every class of traffic in simulation. |
 | Mesh proofs stay outside CI | Reading the 2x2x2 mesh takes 6 to 10 minutes per job before any proof starts. |
 | The epoch-table rule is proved at the router only | The mesh multicast jobs issue no GO, so "no flit is routed by another epoch's table" rests on `router_bank` and on `bn_router_chk.a_own_bank` and `a_own_port` in every router in simulation. |
@@ -303,14 +309,14 @@ routed home netlist. Each is listed under known issues.
 | Coverage runs at 2x2x2 only | Verilator cannot build the whole 4x4x4 testbench in usable time and memory. `worked_example`, `cp_cases` and `retire_column` need 4x4x4 node IDs and are left out, so the credit reset of a retired vertical link in `bn_output_unit.v` is not covered. |
 | `go_in_change` sweeps fewer delays at 4x4x4 | At 4x4x4 it lands writes only next to each state change (`+SWEEP=short`) to stay within the test time-out. The full sweep runs at 2x2x2. |
 | A 4x4x4 simulation takes 3 to 4 GB | `.ci/run` sizes its job slots by memory. On a machine that is also running synthesis or layout, a test can run out of memory or past its 600 s time-out. |
-| The full-mesh synthesis margins are thin | `make synth` meets the clock by 6.3 ps in the router of tile 26 and by 35.8 ps in the NI of tile 46. Each tile is optimized as a whole, and the worst router slack of one tile moved by up to 200 ps between runs whose router RTL was the same. The layouts of the router and of the 2x2x2 mesh keep at least 500 ps of WC setup slack. |
+| The full-mesh synthesis margins are thin | `make synth` meets the clock by 6.3 ps in the router of tile 26 and by 35.8 ps in the NI of tile 46. Each tile is optimized as a whole, and the worst router slack of one tile moved by up to 200 ps between runs whose router RTL was the same. The layouts of the router and of the 2x2x2 mesh keep at least 390 ps of WC setup slack. `make synth` was not run again after the minimum port delays were paired. |
 | Synthesis joins the broadcast tree's per-tile registers | Each output of the broadcast tree drives all 64 tiles from one register (+674.1 ps at synthesis). A layout of the full mesh may need them kept apart. |
 | The router is larger than the plan's estimate | 120,215 cells against about 75,000 in the plan, because each buffered bit takes about 3.6 cells (doc/microarchitecture.rst). |
 | Equivalence is proved from reset | The equivalence jobs start both designs from one reset cycle. |
 | Not built yet | Layout of the full 4x4x4 mesh, and a gate-level run of a routed netlist. |
 | Two home mutants are waived | M40 and M41 change the reset value of a transaction entry's back-invalidation flag and source, which allocation overwrites before any reader looks at them, so no test can see them. They are waived, not proved equivalent: a proof would have to take the whole home node. |
 | The mesh system test needs 6 to 8.5 GB | `dv/run_tests.sh` gives each run of `dv/home/tests/mesh_tests.txt` three job slots. Verilator cannot build it (above 12 GB), so it gives no coverage. |
-| The flat home netlists are not proved equal to their RTL | `make eq-home` and `make eq-routed-home` end without an answer (exit 2) after 925 s and 927 s of a 1,200 s budget, because the checker finds no relation between the registers of the two designs. Earlier runs on the RTL before the last change stopped the same way after 1,663 s and 1,678 s of 2,400 s, and before that after 2,585 s and, with registers that no reset sets chosen after reset, 1,280 s. The layout with the units kept as modules is proved unit by unit. Its hook stops layout from rebuilding logic, because global placement rewrote cones of the transaction table into a form that differs from its RTL when the unit is checked alone with free inputs (19 cycles after reset). The flat layout goes through the same step, and its rebuilt logic is not proved. |
+| The flat home netlists are not proved equal to their RTL | `make eq-home` and `make eq-routed-home` ended without an answer (exit 2) after 925 s and 927 s of a 1,200 s budget, on the netlists before the minimum port delays were paired, and were not run again on the current layout, because the checker finds no relation between the registers of the two designs. Earlier runs on the RTL before the last change stopped the same way after 1,663 s and 1,678 s of 2,400 s, and before that after 2,585 s and, with registers that no reset sets chosen after reset, 1,280 s. The layout with the units kept as modules is proved unit by unit. Its hook stops layout from rebuilding logic, because global placement rewrote cones of the transaction table into a form that differs from its RTL when the unit is checked alone with free inputs (19 cycles after reset). The flat layout goes through the same step, and its rebuilt logic is not proved. |
 | The line buffer's unit check runs with the control rule off | The netlist builds the write data mux of the line buffer's macros from AND-OR gates, which the rule takes for a possible pulse on a macro pin. The pin is data, timed against the macro's clock at both corners. |
 | The RAM macros have one timing model each | The platform's macros have no corner variants, so the WC and BC analyses of the home node read the same macro timing. |
 | A READY entry's wait for its lookup has no proved bound | `home_core_wake_bound` is undecided within 1,800 s. In simulation `bn_home_tt_chk.a_offer_bound` bounds the candidates that pass an entry over, not the cycles. |
@@ -318,4 +324,3 @@ routed home netlist. Each is listed under known issues.
 | A mesh with adapters cannot count their flits in its drain detection | `bn_noc` has no adapters in its vertical links and no input for the adapters' `st_epoch_held` flags. A mesh that places `bn_d2d` pairs in its Z links must OR both ends' flags per epoch into its drain detector (doc/d2d_interface.rst, Status outputs), or a flit held through a retrain can be routed by the new epoch's table. |
 | Some adapter proofs are bounded | Credit conservation across a pair and DOWN after a one-end reset are proved to 16 cycles in CI and 20 in `make formal-d2d`, and delivery after errors stop to 38 and 44 cycles. The link controller, lane repair, registers and repair counters are in no proof, and CRC detection is proved only for up to three flipped bits and bursts of up to 16. |
 | The flat adapter netlists are not proved equal to their RTL | `make eq-d2d` and `make eq-routed-d2d` end without an answer (exit 2) after 1,506 s and 1,531 s of an 1,800 s budget, as the home node's did. The layout that keeps the units as modules is proved unit by unit instead, with the control rule on. |
-| The adapter's flat synthesis in `make pnr` has a thin margin | The flat synthesis that starts the layout meets the clock by 1.8 ps (sender, ACK pointer to the rewind flag), while `make synth-d2d`, which keeps the units, gives +474.6 ps and the layout +919.2 ps at WC. |
