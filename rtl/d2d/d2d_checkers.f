@@ -1,3 +1,4 @@
+rtl/d2d/checkers/bn_d2d_chk_start.sv
 rtl/d2d/checkers/bn_d2d_txq_chk.sv
 rtl/d2d/checkers/bn_d2d_tx_chk.sv
 rtl/d2d/checkers/bn_d2d_lanes_chk.sv

@@ -5,6 +5,7 @@ rtl/d2d/bn_d2d_tword_rx.v
 rtl/d2d/bn_d2d_prbs.v
 rtl/d2d/bn_d2d_map.v
 rtl/d2d/bn_d2d_ctl.v
+rtl/d2d/checkers/bn_d2d_chk_start.sv
 rtl/d2d/checkers/bn_d2d_ctl_chk.sv
 dv/unit/d2d_ctl/tb_d2d_ctl_pkg.sv
 dv/unit/d2d_ctl/tb_d2d_ctl_bond.sv

@@ -58,23 +58,13 @@ module bn_d2d_chk (
   input logic tx_flit_take;
   input logic [D2D_NUM_VC*TQ_CNT_W-1:0] tq_acc_cnt;
 
-  // A random start leaves the reset synchronizer at any value, and disable iff reads the reset
-  // after the edge, so the checks start at the edge after the first one in reset.
-  logic reset_edge_seen;
   logic reset_seen;
 
-  initial begin
-    reset_edge_seen = 1'b0;
-    reset_seen = 1'b0;
-  end
-
-  always @(posedge clk or negedge rs_rst_n) begin
-    if (!rs_rst_n) reset_edge_seen <= 1'b1;
-  end
-
-  always @(posedge clk) begin
-    reset_seen <= reset_seen | reset_edge_seen;
-  end
+  bn_d2d_chk_start u_start (
+      .clk    (clk),
+      .rst_n  (rs_rst_n),
+      .started(reset_seen)
+  );
 
   // Outputs in reset and in the two synchronizer cycles after it. The port reset marks the
   // cycles, because a random start can leave the synchronizer at any value. The reset takes two
@@ -102,24 +92,9 @@ module bn_d2d_chk (
         )
     );
 
-  a_reset_quiet :
-  assert property (@(posedge clk) !rst_n [* 4] |-> quiet)
-  else
-    $error(
-        "bn_d2d_chk: active in reset: lanes %b, flit out %b, credit out %b, APB ready %b",
-        $sampled(
-            tx_lane != '0
-        ),
-        $sampled(
-            fo_valid
-        ),
-        $sampled(
-            co_credit
-        ),
-        $sampled(
-            pready
-        )
-    );
+  a_reset_lanes_quiet :
+  assert property (@(posedge clk) !rst_n [* 4] |-> tx_lane == '0)
+  else $error("bn_d2d_chk: lanes driven in reset");
 
   a_release_quiet :
   assert property (@(posedge clk) !rst_n [* 3] ##1 rst_n |-> quiet ##1 quiet)

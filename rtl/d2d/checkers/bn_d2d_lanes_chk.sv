@@ -20,23 +20,13 @@ module bn_d2d_lanes_chk #(
     input logic [USED_LANES*(GROUP_SPARES+1)-1:0] tx_pick
 );
 
-  // A random start leaves the reset synchronizer at any value, and disable iff reads the reset
-  // after the edge, so the checks start at the edge after the first one in reset.
-  logic reset_edge_seen;
   logic reset_seen;
 
-  initial begin
-    reset_edge_seen = 1'b0;
-    reset_seen = 1'b0;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_edge_seen <= 1'b1;
-  end
-
-  always @(posedge clk) begin
-    reset_seen <= reset_seen | reset_edge_seen;
-  end
+  bn_d2d_chk_start u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(reset_seen)
+  );
 
   // maps in use, kept by the checker at each load
   logic [LANES-1:0] rx_map_used;
