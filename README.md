@@ -180,8 +180,8 @@ their minimum port delays.
 | deliberate one-line test bugs | every one caught, proved equivalent or waived (at most two) | 30 rows: 27 caught, 3 proved equivalent, none waived (M22 by the snoop delivery checker) | `make mutants` |
 | proofs on one router | pass | allocator and router flow unbounded, router banks at depth 9, branch marks at depth 8 | `make formal` |
 | proofs on the 2x2x2 mesh | pass | multicast delivery passes at depth 24 (379 s) and with up to four receive stalls at depth 28 (523 s); the drain proof passes at depth 44, the first four cycles in which a switch can happen (439 s), and at depth 68, two sweeps further (338 s); the four reach jobs fail where they must; `noc_drain_deep` is undecided (see known issues) | `make formal-mesh` |
-| line and branch coverage of `rtl/` outside `rtl/home` and `rtl/d2d` | at least 90% | 98.9% of line points (3,106 of 3,141) and 99.9% of branch points (4,295 of 4,298), each parameter set counted, at 2x2x2; 51 of 51 cover points. The shared RAM wrapper's 32-deep branch, which the adapter uses, adds 8 line points here (3,098 of 3,133 before) | `make coverage` |
-| CI run | an aim of 30 minutes | 1,479 s with 4 job slots and 2 for coverage, on a clean clone of release 1.1 with an empty HOME on an otherwise idle machine of 8 cores and 24 GB (1,165 s for release 1.0) | `.ci/run` |
+| line and branch coverage of `rtl/` outside `rtl/home` and `rtl/d2d` | at least 90% | 98.9% of line points (3,106 of 3,141) and 99.9% of branch points (4,293 of 4,296), each parameter set counted, at 2x2x2; 51 of 51 cover points. The shared RAM wrapper's 32-deep branch, which the adapter uses, adds 8 line points here (3,098 of 3,133 before) | `make coverage` |
+| CI run | an aim of 30 minutes | 1,839 s with 4 job slots and 2 for coverage, on a clean clone of the current RTL with an empty HOME, on a machine of 8 cores and 24 GB that ran one equivalence check beside it for its first 10 minutes (1,479 s for release 1.1 and 1,165 s for release 1.0 on an idle machine) | `.ci/run` |
 | interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +341.7 ps, 120,215 cells, 17,770 µm², checked by the target | `make synth-router` |
 | 4x4x4 mesh at 2.777 ns, slow corner | no negative slack | +6.3 ps worst (router of tile 26); every NI +35.8 ps or more, controller +1,112.6 ps, top +473.0 ps; 7,126,534 cells, 1,044,500 µm²; 2,673 s | `make synth` |
 | layout of the interior router (node 21) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 131,718 cells, 52.9% utilization, WC setup +984.0 ps and hold +26.7 ps, BC setup +1,503.4 ps and hold +18.8 ps, 0 DRC violations, 0 unrouted nets, 142 s | `make pnr` |
@@ -236,9 +236,9 @@ testbench's bond model at the default size (184 lanes in four groups of two spar
 | adapter at 2.777 ns, ASAP7 slow corner | no negative slack | +220.1 ps (+51 ps by the synthesis's layout estimate), 38,504 cells with 7 macros, 6,685 µm² | `make synth-d2d` |
 | layout of the whole adapter with its 7 RAM macros | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 40,785 cells, 52.7% utilization, WC setup +866.0 ps and hold +40.2 ps, BC setup +988.8 ps and hold +9.6 ps, 0 DRC violations, 0 unrouted nets, 74 s | `make pnr` (`pnr-d2d`) |
 | layout of the adapter with its units kept as modules | as above | passes: 42,692 cells, 52.7% utilization, WC setup +897.3 ps and hold +22.8 ps, BC setup +1,016.1 ps and hold +16.7 ps, 0 DRC violations, 0 unrouted nets, 95 s | `make pnr-d2d_units` |
-| equivalence of the routed adapter with its RTL, macros at their pins | proved | proved on the layout that keeps the units as modules: each of the 7 units (within 3 s) and the top's wiring with the units as boxes (under 1 s); the whole synthesized and flat routed netlists are undecided (exit 2 after 1,506 s and 1,531 s of 1,800 s, see known issues) | `make eq-routed-d2d-units`, `make eq-d2d`, `make eq-routed-d2d` |
+| equivalence of the routed adapter with its RTL, macros at their pins | proved | proved on the layout that keeps the units as modules: each of the 7 units (within 3 s) and the top's wiring with the units as boxes (under 1 s); the whole synthesized and flat routed netlists are undecided (see known issues) | `make eq-routed-d2d-units`, `make eq-d2d`, `make eq-routed-d2d` |
 | proofs at the small size (8-bit flits, 4-entry replay buffer, 8-entry TX queue) | pass, bounded proofs with their depth | unbounded: exactly-once in-order delivery across corrupting channels, the acknowledgment window and one-port replay buffer, the TX queue's order, bound and credit counts, the frame CRC against up to three flipped bits; bounded: credit conservation across the pair and DOWN after a one-end reset at 16 cycles, delivery within 21 cycles once errors stop at 38; the reach job fails where it must and every cover state is reached (13 jobs, 235 s) | `make formal` |
-| longer proofs at the same size | as above | pass: CRC bursts of up to 16 bits (173 s), the delivery bound at 44 cycles (1,074 s), the pair's credits with flits both ways and the one-end reset at 20 cycles (706 s and 657 s) | `make formal-d2d` |
+| longer proofs at the same size | as above | pass: CRC bursts of up to 16 bits (96 s), the delivery bound at 44 cycles (492 s), the pair's credits with flits both ways and the one-end reset at 20 cycles (549 s and 266 s), two jobs side by side | `make formal-d2d` |
 | line and branch coverage of `rtl/d2d` | at least 90%, and every cover point of the adapter's plan | 98.2% of line points (480 of 489) and 97.6% of branch points (730 of 748), no exclusion beyond the elaboration-only functions; 127 of 127 cover points of the plan and the bound checkers | `make coverage` |
 | link message and replay pointer models | no error | both pass: link messages in 664,496, 421,760, 314,605 and 1,261,635 states (training, sequence wrap, two frames in flight, resets), pointers in 512,590, 313,097 and 1,482,116 states; the variants with the earlier training rules, a holdoff of 6 or 8 cycles or a replay timeout of 7 fail as they must, the last only on its check that the timer never expires before the first error (827,942 states without that check) | `make model` |
 | synthesized adapter netlist from X | passes one standalone test, control outputs known after reset | passes `gate_mix` (traffic both ways, one corrupted frame replayed, one retrain that maps out a degrading lane; 111 checks) four-state from X, and every control output is known from the cycle after reset release | `make gate-d2d` |
@@ -323,4 +323,4 @@ routed home netlist. Each is listed under known issues.
 | The error log's order inside its logging window is not checked | An error may be logged up to 8 cycles after its cause, and within that window the specification leaves the order free, so `err_meet` reads the log back only where two errors, or an error and a clear, are further apart. |
 | A mesh with adapters cannot count their flits in its drain detection | `bn_noc` has no adapters in its vertical links and no input for the adapters' `st_epoch_held` flags. A mesh that places `bn_d2d` pairs in its Z links must OR both ends' flags per epoch into its drain detector (doc/d2d_interface.rst, Status outputs), or a flit held through a retrain can be routed by the new epoch's table. |
 | Some adapter proofs are bounded | Credit conservation across a pair and DOWN after a one-end reset are proved to 16 cycles in CI and 20 in `make formal-d2d`, and delivery after errors stop to 38 and 44 cycles. The link controller, lane repair, registers and repair counters are in no proof, and CRC detection is proved only for up to three flipped bits and bursts of up to 16. |
-| The flat adapter netlists are not proved equal to their RTL | `make eq-d2d` and `make eq-routed-d2d` end without an answer (exit 2) after 1,506 s and 1,531 s of an 1,800 s budget, as the home node's did. The layout that keeps the units as modules is proved unit by unit instead, with the control rule on. |
+| The flat adapter netlists are not proved equal to their RTL | On the current RTL `make eq-routed-d2d` ends without an answer (exit 2) after 180 s, because the reset synchronizer's `rs_sync_q`, which no reset sets, has no partner of its own under the checker's control rule, and `make eq-d2d` was stopped after 1,740 s of its 3,600 s budget without an answer. Before the reset was synchronized on both edges, both ended without an answer after 1,506 s and 1,531 s of 1,800 s, as the home node's did. The layout that keeps the units as modules is proved unit by unit instead, with the control rule on. |
