@@ -236,7 +236,7 @@ testbench's bond model at the default size (184 lanes in four groups of two spar
 | adapter at 2.777 ns, ASAP7 slow corner | no negative slack | +220.1 ps (+51 ps by the synthesis's layout estimate), 38,504 cells with 7 macros, 6,685 µm² | `make synth-d2d` |
 | layout of the whole adapter with its 7 RAM macros | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 40,785 cells, 52.7% utilization, WC setup +866.0 ps and hold +40.2 ps, BC setup +988.8 ps and hold +9.6 ps, 0 DRC violations, 0 unrouted nets, 74 s | `make pnr` (`pnr-d2d`) |
 | layout of the adapter with its units kept as modules | as above | passes: 42,692 cells, 52.7% utilization, WC setup +897.3 ps and hold +22.8 ps, BC setup +1,016.1 ps and hold +16.7 ps, 0 DRC violations, 0 unrouted nets, 95 s | `make pnr-d2d_units` |
-| equivalence of the routed adapter with its RTL, macros at their pins | proved | proved on the layout that keeps the units as modules: each of the 7 units (within 3 s) and the top's wiring with the units as boxes (under 1 s); the whole synthesized and flat routed netlists are undecided (see known issues) | `make eq-routed-d2d-units`, `make eq-d2d`, `make eq-routed-d2d` |
+| equivalence of the routed adapter with its RTL, macros at their pins | proved | the whole synthesized and flat routed netlists proved equal (14 s and 16 s, control rule off), and the layout that keeps the units as modules proved unit by unit: each of the 7 units (within 3 s) and the top's wiring with the units as boxes (under 1 s) | `make eq-d2d`, `make eq-routed-d2d`, `make eq-routed-d2d-units` |
 | proofs at the small size (8-bit flits, 4-entry replay buffer, 8-entry TX queue) | pass, bounded proofs with their depth | unbounded: exactly-once in-order delivery across corrupting channels, the acknowledgment window and one-port replay buffer, the TX queue's order, bound and credit counts, the frame CRC against up to three flipped bits; bounded: credit conservation across the pair and DOWN after a one-end reset at 16 cycles, delivery within 21 cycles once errors stop at 38; the reach job fails where it must and every cover state is reached (13 jobs, 235 s) | `make formal` |
 | longer proofs at the same size | as above | pass: CRC bursts of up to 16 bits (96 s), the delivery bound at 44 cycles (492 s), the pair's credits with flits both ways and the one-end reset at 20 cycles (549 s and 266 s), two jobs side by side | `make formal-d2d` |
 | line and branch coverage of `rtl/d2d` | at least 90%, and every cover point of the adapter's plan | 98.2% of line points (480 of 489) and 97.6% of branch points (730 of 748), no exclusion beyond the elaboration-only functions; 127 of 127 cover points of the plan and the bound checkers | `make coverage` |
@@ -323,4 +323,4 @@ routed home netlist. Each is listed under known issues.
 | The error log's order inside its logging window is not checked | An error may be logged up to 8 cycles after its cause, and within that window the specification leaves the order free, so `err_meet` reads the log back only where two errors, or an error and a clear, are further apart. |
 | A mesh with adapters cannot count their flits in its drain detection | `bn_noc` has no adapters in its vertical links and no input for the adapters' `st_epoch_held` flags. A mesh that places `bn_d2d` pairs in its Z links must OR both ends' flags per epoch into its drain detector (doc/d2d_interface.rst, Status outputs), or a flit held through a retrain can be routed by the new epoch's table. |
 | Some adapter proofs are bounded | Credit conservation across a pair and DOWN after a one-end reset are proved to 16 cycles in CI and 20 in `make formal-d2d`, and delivery after errors stop to 38 and 44 cycles. The link controller, lane repair, registers and repair counters are in no proof, and CRC detection is proved only for up to three flipped bits and bursts of up to 16. |
-| The flat adapter netlists are not proved equal to their RTL | On the current RTL `make eq-routed-d2d` ends without an answer (exit 2) after 180 s, because the reset synchronizer's `rs_sync_q`, which no reset sets, has no partner of its own under the checker's control rule, and `make eq-d2d` was stopped after 1,740 s of its 3,600 s budget without an answer. Before the reset was synchronized on both edges, both ended without an answer after 1,506 s and 1,531 s of 1,800 s, as the home node's did. The layout that keeps the units as modules is proved unit by unit instead, with the control rule on. |
+| The whole adapter's equivalence checks run with the control rule off | The rule finds no partner of its own for the reset synchronizer's `rs_sync_q`, which takes `rst_n` as data and has no reset, so `make eq-d2d` and `make eq-routed-d2d` turn it off, and glitches on the clears are not looked for there. The layout that keeps the units as modules is also proved unit by unit with the rule on. |
