@@ -47,7 +47,9 @@ task automatic wait_status(int s, int state, int attempts, int budget, output bi
         state_name(
             state
         ),
-        attempts < 0 ? "" : $sformatf(" with ATTEMPTS %0d", attempts),
+        attempts < 0 ? "" : $sformatf(
+            " with ATTEMPTS %0d", attempts
+        ),
         budget,
         value
         ));
@@ -122,8 +124,7 @@ task automatic timer_zero_case(bit lose_replay, string what);  /*verilator no_in
     fail($sformatf("%s: the flit was not delivered at B within %0d cycles", what, waited));
     return;
   end
-  $display("%s: flit delivered at B %0d cycles after its send", what,
-           streams[SIDE_A].latency_last);
+  $display("%s: flit delivered at B %0d cycles after its send", what, streams[SIDE_A].latency_last);
   check_range({what, ": cycles from the flit's send to its delivery at B"},
               streams[SIDE_A].latency_last, REPLAY_TIMER_SPAN, REPLAY_TIMER_SPAN + REPLAY_SLACK);
   wait_cycles(100);
@@ -195,15 +196,15 @@ task automatic test_timer_below_ack();  /*verilator no_inline_task*/
     check_counters(e, what);
     read_counters(counts);
     for (int s = 0; s < SIDES; s++) begin
-      check(counts[s][CNT_TIMEOUTS] >= 1, $sformatf(
-            "%s: end %s never timed out", what, side_name(s)));
+      check(counts[s][CNT_TIMEOUTS] >= 1, $sformatf("%s: end %s never timed out", what, side_name(s)
+            ));
       reg_read(s, DREG_ERR_STATUS, errors[s]);
       check(errors[s] == 0 || errors[s] == (1 << ERR_REWIND_LIMIT), $sformatf(
             "%s: end %s ERR_STATUS 0x%02h", what, side_name(s), errors[s]));
       check_idle_end(s, what);
     end
-    check(!retrained || errors[SIDE_A][ERR_REWIND_LIMIT] || errors[SIDE_B][ERR_REWIND_LIMIT],
-          {what, ": retrains without REWIND_LIMIT"});
+    check(!retrained || errors[SIDE_A][ERR_REWIND_LIMIT] || errors[SIDE_B][ERR_REWIND_LIMIT], {
+          what, ": retrains without REWIND_LIMIT"});
     $display("%s: A to B %0.3f and B to A %0.3f flits per cycle, retrains A %0d B %0d", what,
              rate[SIDE_A], rate[SIDE_B], e.retrains[SIDE_A], e.retrains[SIDE_B]);
     $display("%s: rewinds A %0d B %0d, timeouts A %0d B %0d", what, counts[SIDE_A][CNT_REWINDS],
@@ -237,8 +238,8 @@ task automatic log_runs(int s);  /*verilator no_inline_task*/
       run_log[$].length++;
     end else begin
       lane_run_t r;
-      r.kind = kind;
-      r.start = cycle;
+      r.kind   = kind;
+      r.start  = cycle;
       r.length = 1;
       run_log.push_back(r);
     end
@@ -293,8 +294,8 @@ function automatic longint check_cut(longint after, int timeout, int backoff, st
   if (backoff < 0) begin
     check_value({what, ": zero cycles between the cut and the restart's TREQ"}, zeros, 0);
   end else begin
-    check_range({what, ": zero cycles of the back-off after the cut"}, zeros,
-                failed_cycles - 2, failed_cycles + 4);
+    check_range({what, ": zero cycles of the back-off after the cut"}, zeros, failed_cycles - 2,
+                failed_cycles + 4);
   end
   return run_log[cut].start;
 endfunction
@@ -425,8 +426,8 @@ task automatic test_timeout_written();  /*verilator no_inline_task*/
   wait_cycles(1500);
   expect_status_field(SIDE_A, STEP_REQ, 1, {what, ": step timer off"});
 
-  apb_a.apb_write_chained(DREG_TRAIN_TIMEOUT, 1024, 1'b1, DREG_TRAIN_ATTEMPTS, 4, error,
-                          next_error, unused, span);
+  apb_a.apb_write_chained(DREG_TRAIN_TIMEOUT, 1024, 1'b1, DREG_TRAIN_ATTEMPTS, 4, error, next_error,
+                          unused, span);
   write_edge = cycle;
   check(!error && !next_error, {what, ": TRAIN_TIMEOUT and TRAIN_ATTEMPTS writes"});
   wait_cycles(4);

@@ -137,7 +137,9 @@ module bn_d2d_chk (
   else $error("bn_d2d_chk: link state %0d is not a state", $sampled(lc_state));
 
   a_state_step :
-  assert property (@(posedge clk) disable iff (!rs_rst_n || !reset_seen) legal_step(state_q, lc_state))
+  assert property (@(posedge clk) disable iff (!rs_rst_n || !reset_seen) legal_step(
+      state_q, lc_state
+  ))
   else $error("bn_d2d_chk: link state went from %0d to %0d", $sampled(state_q), $sampled(lc_state));
 
   // delivery

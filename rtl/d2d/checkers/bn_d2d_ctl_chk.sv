@@ -358,12 +358,16 @@ module bn_d2d_ctl_chk (
   a_attempts_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_attempts > attempts_q |->
       lc_ev_train_fail && (limit_q == 0 || lc_attempts < limit_q || lc_state == LS_FAILED))
-  else $error("bn_d2d_ctl_chk: attempts %0d with a limit of %0d outside FAILED", lc_attempts, limit_q);
+  else
+    $error("bn_d2d_ctl_chk: attempts %0d with a limit of %0d outside FAILED", lc_attempts, limit_q);
 
   a_failed_when_due :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       lc_ev_train_fail && limit_q != 0 && lc_attempts >= limit_q |-> lc_state == LS_FAILED)
-  else $error("bn_d2d_ctl_chk: attempt %0d failed at a limit of %0d outside FAILED", lc_attempts, limit_q);
+  else
+    $error(
+        "bn_d2d_ctl_chk: attempt %0d failed at a limit of %0d outside FAILED", lc_attempts, limit_q
+    );
 
   a_attempts_cleared :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_state == LS_ACTIVE |-> lc_attempts == 0)

@@ -107,7 +107,11 @@ module bn_d2d_regs_chk #(
   else $error("bn_d2d_regs_chk: AUTO_REPAIR changed without a write");
 
   a_timers_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $changed(rg_timers) |-> $past(write_timer))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $changed(
+      rg_timers
+  ) |-> $past(
+      write_timer
+  ))
   else $error("bn_d2d_regs_chk: a timer register changed without a write");
 
   a_exclude_by_write :

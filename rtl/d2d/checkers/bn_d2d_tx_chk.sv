@@ -325,7 +325,9 @@ module bn_d2d_tx_chk #(
   else $error("bn_d2d_tx_chk: unknown output");
 
   a_known_frame :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) exp_valid |-> !$isunknown(tx_frame_f1))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) exp_valid |-> !$isunknown(
+      tx_frame_f1
+  ))
   else $error("bn_d2d_tx_chk: unknown frame bits");
 
   // replay buffer
@@ -503,7 +505,9 @@ module bn_d2d_tx_chk #(
   else $error("bn_d2d_tx_chk: rewind or timeout event does not follow the rewind");
 
   a_retrain_req :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ##1 tx_retrain_req == $past(retrain_due))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ##1 tx_retrain_req == $past(
+      retrain_due
+  ))
   else
     $error(
         "bn_d2d_tx_chk: retrain request after %0d rewinds, limit %0d", rewinds, rg_retrain_rewinds

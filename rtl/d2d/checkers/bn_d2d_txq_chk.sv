@@ -56,7 +56,7 @@ module bn_d2d_txq_chk #(
       .started(reset_seen)
   );
 
-  int epoch_count[NUM_EPOCHS];
+  int   epoch_count[NUM_EPOCHS];
   logic arrive;
   logic bypass;
   logic store;
