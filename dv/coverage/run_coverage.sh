@@ -62,6 +62,10 @@ build() {
     status=FAIL
   fi
   [[ -x "$out_dir/build/$name/$top" ]] || status=FAIL
+  # the precompiled headers, objects and archives take about 200 MB a build and are not needed
+  # once the binary is linked
+  find "$out_dir/build/$name" -maxdepth 1 -type f \( -name '*.gch' -o -name '*.o' -o -name '*.a' \) \
+    -delete
   record "build/$name" "$status" $((SECONDS - start))
 }
 

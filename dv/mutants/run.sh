@@ -78,8 +78,9 @@ run_mutant() {
       ;;
   esac
 
-  (cd "$copy" && timeout 900 bash -c "$command") > "$copy/run.log" 2>&1
-  local status=$?
+  (cd "$copy" && timeout 900 bash -c "$command") 2>&1 |
+    awk -f "$root/dv/mutants/trim_log.awk" > "$copy/run.log"
+  local status=${PIPESTATUS[0]}
   local verdict
   if [ $status -eq 0 ] && grep -q -E 'TEST .* PASSED|^[0-9]+ passed, 0 failed' "$copy/run.log"; then
     verdict="SURVIVED $test"
