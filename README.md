@@ -183,7 +183,7 @@ their minimum port delays.
 | line and branch coverage of `rtl/` outside `rtl/home` and `rtl/d2d` | at least 90% | 98.9% of line points (3,106 of 3,141) and 99.9% of branch points (4,293 of 4,296), each parameter set counted, at 2x2x2; 51 of 51 cover points. The shared RAM wrapper's 32-deep branch, which the adapter uses, adds 8 line points here (3,098 of 3,133 before) | `make coverage` |
 | CI run | an aim of 30 minutes | 1,839 s with 4 job slots and 2 for coverage, on a clean clone of the current RTL with an empty HOME, on a machine of 8 cores and 24 GB that ran one equivalence check beside it for its first 10 minutes (1,479 s for release 1.1 and 1,165 s for release 1.0 on an idle machine) | `.ci/run` |
 | interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +341.7 ps, 120,215 cells, 17,770 µm², checked by the target | `make synth-router` |
-| 4x4x4 mesh at 2.777 ns, slow corner | no negative slack | +6.3 ps worst (router of tile 26); every NI +35.8 ps or more, controller +1,112.6 ps, top +473.0 ps; 7,126,534 cells, 1,044,500 µm²; 2,673 s | `make synth` |
+| 4x4x4 mesh at 2.777 ns, slow corner | no negative slack | +6.3 ps worst (router of tile 26); every NI +35.8 ps or more, controller +1,112.6 ps, top +473.0 ps; 7,126,534 cells, 1,044,500 µm²; 1,096 s, the same figures as before the minimum port delays were paired | `make synth` |
 | layout of the interior router (node 21) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 131,718 cells, 52.9% utilization, WC setup +984.0 ps and hold +26.7 ps, BC setup +1,503.4 ps and hold +18.8 ps, 0 DRC violations, 0 unrouted nets, 142 s | `make pnr` |
 | layout of the 2x2x2 mesh | as above | passes: 672,855 cells, 53.2% utilization, WC setup +397.6 ps and hold +16.3 ps, BC setup +763.8 ps and hold +12.8 ps, 0 DRC violations, 0 unrouted nets, 639 s | `make pnr` |
 | equivalence of the interior router with its RTL | proved | synthesized netlist proved equal (36 s), routed netlist proved equal (62 s, the router half of `make eq-routed`) | `make eq-router`, `make eq-routed` |
@@ -309,7 +309,7 @@ routed home netlist. Each is listed under known issues.
 | Coverage runs at 2x2x2 only | Verilator cannot build the whole 4x4x4 testbench in usable time and memory. `worked_example`, `cp_cases` and `retire_column` need 4x4x4 node IDs and are left out, so the credit reset of a retired vertical link in `bn_output_unit.v` is not covered. |
 | `go_in_change` sweeps fewer delays at 4x4x4 | At 4x4x4 it lands writes only next to each state change (`+SWEEP=short`) to stay within the test time-out. The full sweep runs at 2x2x2. |
 | A 4x4x4 simulation takes 3 to 4 GB | `.ci/run` sizes its job slots by memory. On a machine that is also running synthesis or layout, a test can run out of memory or past its 600 s time-out. |
-| The full-mesh synthesis margins are thin | `make synth` meets the clock by 6.3 ps in the router of tile 26 and by 35.8 ps in the NI of tile 46. Each tile is optimized as a whole, and the worst router slack of one tile moved by up to 200 ps between runs whose router RTL was the same. The layouts of the router and of the 2x2x2 mesh keep at least 390 ps of WC setup slack. `make synth` was not run again after the minimum port delays were paired. |
+| The full-mesh synthesis margins are thin | `make synth` meets the clock by 6.3 ps in the router of tile 26 and by 35.8 ps in the NI of tile 46. Each tile is optimized as a whole, and the worst router slack of one tile moved by up to 200 ps between runs whose router RTL was the same. The layouts of the router and of the 2x2x2 mesh keep at least 390 ps of WC setup slack. |
 | Synthesis joins the broadcast tree's per-tile registers | Each output of the broadcast tree drives all 64 tiles from one register (+674.1 ps at synthesis). A layout of the full mesh may need them kept apart. |
 | The router is larger than the plan's estimate | 120,215 cells against about 75,000 in the plan, because each buffered bit takes about 3.6 cells (doc/microarchitecture.rst). |
 | Equivalence is proved from reset | The equivalence jobs start both designs from one reset cycle. |
