@@ -1,7 +1,7 @@
 # Keeps a mutant's test log small: a faulty design can report the same error every cycle, which
 # wrote logs of gigabytes. Prints the first HEAD lines, every later line that names a test
-# result, a summary, a watchdog or a timeout (at most CAP of them), and the last TAIL lines, in
-# their order, with a count of the lines left out.
+# result, a summary, a watchdog, a timeout, an error or an assertion (at most CAP of them), and
+# the last TAIL lines, in their order, with a count of the lines left out.
 # usage: awk -v head=2000 -v tail=200 -v cap=1000 -f trim_log.awk
 BEGIN {
   if (head == "") head = 2000
@@ -15,7 +15,7 @@ NR <= head {
 {
   last[NR % tail] = $0
 }
-kept < cap && /TEST .* (PASSED|FAILED)|[0-9]+ passed, [0-9]+ failed|watchdog|timed out|timeout/ {
+kept < cap && /TEST .* (PASSED|FAILED)|[0-9]+ passed, [0-9]+ failed|watchdog|timed out|timeout|ERROR|FATAL|[Aa]ssert/ {
   marked[NR] = $0
   kept++
 }
