@@ -124,7 +124,8 @@ Its specification is `doc/d2d_interface.rst`, with `doc/d2d_microarchitecture.rs
 
 The test command is `make lint test elab mutants formal coverage`, which `.ci/run` runs after
 checking the tools it needs. Test and mutants run one after the other with one job slot per core
-and at most one per 5 GB of memory (`JOBS` overrides it). Beside them, lint, elab and formal run on
+and at most one per 5 GB of the memory that the 8 GB kept for coverage's builds leave (`JOBS`
+overrides it). Beside them, lint, elab and formal run on
 one core, followed by coverage on up to two of the cores that the slots leave. It prints each
 target's log, exit status and run time.
 
