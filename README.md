@@ -182,7 +182,7 @@ their minimum port delays.
 | proofs on one router | pass | allocator and router flow unbounded, router banks at depth 9, branch marks at depth 8 | `make formal` |
 | proofs on the 2x2x2 mesh | pass | multicast delivery passes at depth 24 (379 s) and with up to four receive stalls at depth 28 (523 s); the drain proof passes at depth 44, the first four cycles in which a switch can happen (439 s), and at depth 68, two sweeps further (338 s); the four reach jobs fail where they must; `noc_drain_deep` is undecided (see known issues) | `make formal-mesh` |
 | line and branch coverage of `rtl/` outside `rtl/home` and `rtl/d2d` | at least 90% | 98.9% of line points (3,106 of 3,141) and 99.9% of branch points (4,293 of 4,296), each parameter set counted, at 2x2x2; 51 of 51 cover points. The shared RAM wrapper's 32-deep branch, which the adapter uses, adds 8 line points here (3,098 of 3,133 before) | `make coverage` |
-| CI run | an aim of 30 minutes | 1,839 s with 4 job slots and 2 for coverage, on a clean clone of the current RTL with an empty HOME, on a machine of 8 cores and 24 GB that ran one equivalence check beside it for its first 10 minutes (1,479 s for release 1.1 and 1,165 s for release 1.0 on an idle machine) | `.ci/run` |
+| CI run | an aim of 30 minutes | 1,713 s with 3 job slots and 2 for coverage, on a clean clone of the current RTL with an empty HOME, on an idle machine of 8 cores and 24 GB, with at least 4.9 GB of memory free throughout and 1.4 GB of build folders (1,479 s for release 1.1 and 1,165 s for release 1.0) | `.ci/run` |
 | interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +341.7 ps, 120,215 cells, 17,770 µm², checked by the target | `make synth-router` |
 | 4x4x4 mesh at 2.777 ns, slow corner | no negative slack | +6.3 ps worst (router of tile 26); every NI +35.8 ps or more, controller +1,112.6 ps, top +473.0 ps; 7,126,534 cells, 1,044,500 µm²; 1,096 s, the same figures as before the minimum port delays were paired | `make synth` |
 | layout of the interior router (node 21) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 131,718 cells, 52.9% utilization, WC setup +984.0 ps and hold +26.7 ps, BC setup +1,503.4 ps and hold +18.8 ps, 0 DRC violations, 0 unrouted nets, 142 s | `make pnr` |
@@ -213,7 +213,7 @@ measured again on that RTL after the constraint files paired their minimum port 
 | home node at 2.777 ns, ASAP7 slow corner | no negative slack | +94.6 ps (+75 ps by the synthesis's layout estimate), 66,459 cells with 21 macros, 21,745 µm² | `make synth-home` |
 | layout of the whole home node with its 21 RAM macros | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 77,779 cells, 52.1% utilization, WC setup +1,044.8 ps and hold +21.3 ps, BC setup +1,571.1 ps and hold +18.7 ps, 0 DRC violations, 0 unrouted nets, 208 s | `make pnr` (`pnr-home`) |
 | layout of the home node with its units kept as modules | as above | passes: 77,939 cells, 52.1% utilization, WC setup +1,043.0 ps and hold +18.2 ps, BC setup +1,556.4 ps and hold +11.1 ps, 0 DRC violations, 0 unrouted nets, 217 s | `make pnr-home_units` |
-| equivalence of the routed home node with its RTL, macros at their pins | proved | proved on the layout that keeps the units as modules: each of the 11 units (the transaction table in 202 s, every other unit within 4 s; the line buffer with the control rule off) and the top's wiring with the units as boxes; the whole synthesized and flat routed netlists were undecided on the layouts before the port hold budgets were paired (exit 2 after 925 s and 927 s, see known issues) | `make eq-routed-home-units`, `make eq-home`, `make eq-routed-home` |
+| equivalence of the routed home node with its RTL, macros at their pins | proved | proved on the layout that keeps the units as modules: each of the 11 units (the transaction table in 202 s, every other unit within 4 s; the line buffer with the control rule off) and the top's wiring with the units as boxes; the whole synthesized and flat routed netlists are undecided (exit 2 after 2,316 s and 2,328 s, see known issues) | `make eq-routed-home-units`, `make eq-home`, `make eq-routed-home` |
 | synthesized home netlist from X | passes one standalone test, control outputs known after reset | passes `gate_mix` (each request type, a back-invalidation, an error; 399 checks) four-state from X, and every control output is known from the cycle after reset release | `make gate-home` |
 | proofs at 2 sets of 2 ways and 4 entries | pass, bounded proofs with their depth | unbounded: ack count floor, intake room, one lookup per set, wake-up in the cycle after a release, intake queue and snoop sender; bounded at 28 cycles: one active entry per line, acks in before completion; their reach jobs fail where they must and 10 cover states are reached (13 jobs) | `make formal` |
 | longer proofs at the same size | as above | pass: one active entry per line at 32 cycles, with refused requests as well, acks at 32, memory IDs at 32, responses owed at 18; the bound on a READY entry's wait for its lookup is undecided in 1,800 s | `make formal-home` |
@@ -310,6 +310,7 @@ routed home netlist. Each is listed under known issues.
 | Coverage runs at 2x2x2 only | Verilator cannot build the whole 4x4x4 testbench in usable time and memory. `worked_example`, `cp_cases` and `retire_column` need 4x4x4 node IDs and are left out, so the credit reset of a retired vertical link in `bn_output_unit.v` is not covered. |
 | `go_in_change` sweeps fewer delays at 4x4x4 | At 4x4x4 it lands writes only next to each state change (`+SWEEP=short`) to stay within the test time-out. The full sweep runs at 2x2x2. |
 | A 4x4x4 simulation takes 3 to 4 GB | `.ci/run` sizes its job slots by memory. On a machine that is also running synthesis or layout, a test can run out of memory or past its 600 s time-out. |
+| CI needs more than two cores | `.ci/run` limited to two cores (`taskset`) passed test in 2,401 s, mutants in 1,698 s and formal in 731 s, but coverage, on the one core that the job slots leave, had finished 14 of its 18 builds and 11 of its 140 runs after 65 minutes, so a two-core run would take over two hours. |
 | The full-mesh synthesis margins are thin | `make synth` meets the clock by 6.3 ps in the router of tile 26 and by 35.8 ps in the NI of tile 46. Each tile is optimized as a whole, and the worst router slack of one tile moved by up to 200 ps between runs whose router RTL was the same. The layouts of the router and of the 2x2x2 mesh keep at least 390 ps of WC setup slack. |
 | Synthesis joins the broadcast tree's per-tile registers | Each output of the broadcast tree drives all 64 tiles from one register (+674.1 ps at synthesis). A layout of the full mesh may need them kept apart. |
 | The router is larger than the plan's estimate | 120,215 cells against about 75,000 in the plan, because each buffered bit takes about 3.6 cells (doc/microarchitecture.rst). |
@@ -317,7 +318,7 @@ routed home netlist. Each is listed under known issues.
 | Not built yet | Layout of the full 4x4x4 mesh, and a gate-level run of a routed netlist. |
 | Two home mutants are waived | M40 and M41 change the reset value of a transaction entry's back-invalidation flag and source, which allocation overwrites before any reader looks at them, so no test can see them. They are waived, not proved equivalent: a proof would have to take the whole home node. |
 | The mesh system test needs 6 to 8.5 GB | `dv/run_tests.sh` gives each run of `dv/home/tests/mesh_tests.txt` three job slots. Verilator cannot build it (above 12 GB), so it gives no coverage. |
-| The flat home netlists are not proved equal to their RTL | `make eq-home` and `make eq-routed-home` ended without an answer (exit 2) after 925 s and 927 s of a 1,200 s budget, on the netlists before the minimum port delays were paired, and were not run again on the current layout, because the checker finds no relation between the registers of the two designs. Earlier runs on the RTL before the last change stopped the same way after 1,663 s and 1,678 s of 2,400 s, and before that after 2,585 s and, with registers that no reset sets chosen after reset, 1,280 s. The layout with the units kept as modules is proved unit by unit. Its hook stops layout from rebuilding logic, because global placement rewrote cones of the transaction table into a form that differs from its RTL when the unit is checked alone with free inputs (19 cycles after reset). The flat layout goes through the same step, and its rebuilt logic is not proved. |
+| The flat home netlists are not proved equal to their RTL | `make eq-home` and `make eq-routed-home` end without an answer (exit 2) after 2,316 s and 2,328 s of a 3,600 s budget on the current netlists, because the checker finds no relation between the registers of the two designs. Earlier runs on the RTL before the last change stopped the same way after 1,663 s and 1,678 s of 2,400 s, and before that after 2,585 s and, with registers that no reset sets chosen after reset, 1,280 s. The layout with the units kept as modules is proved unit by unit. Its hook stops layout from rebuilding logic, because global placement rewrote cones of the transaction table into a form that differs from its RTL when the unit is checked alone with free inputs (19 cycles after reset). The flat layout goes through the same step, and its rebuilt logic is not proved. |
 | The line buffer's unit check runs with the control rule off | The netlist builds the write data mux of the line buffer's macros from AND-OR gates, which the rule takes for a possible pulse on a macro pin. The pin is data, timed against the macro's clock at both corners. |
 | The RAM macros have one timing model each | The platform's macros have no corner variants, so the WC and BC analyses of the home node read the same macro timing. |
 | A READY entry's wait for its lookup has no proved bound | `home_core_wake_bound` is undecided within 1,800 s. In simulation `bn_home_tt_chk.a_offer_bound` bounds the candidates that pass an entry over, not the cycles. |
