@@ -194,14 +194,16 @@ receive ready high) it is exactly:
 
    * - message
      - latency in cycles
-   * - REQ, single-flit RSP, tree-mode SNP copy
+   * - REQ, single-flit RSP, tree-mode SNP copy (see below)
      - ``4*H + 4``
    * - line RSP
      - ``4*H + 8``
 
-This holds for every pair, including ``s = d`` (``H = 0``). A tree-mode snoop reaches each
-destination at ``4*H + 4`` with its own ``H``, so a broadcast is complete after
-``4*max(H) + 4`` cycles.
+This holds for every pair, including ``s = d`` (``H = 0``). A tree-mode snoop copy reaches its
+destination at ``4*H + 4`` with its own ``H`` when no two copies of the snoop need one output port in
+the same cycle, as under the reset map, so a broadcast is then complete after ``4*max(H) + 4``
+cycles. Otherwise a copy arrives later by the cycles it waits for such a port, and the broadcast
+completes later by as much.
 
 Multicast modes
 ---------------
