@@ -960,8 +960,7 @@ Failed attempts and FAILED
 
 An attempt fails when:
 
-* a step other than GUARD has run for ``TRAIN_TIMEOUT`` cycles (TRAIN_TIMEOUT, a value of 0 never
-  times out),
+* a step other than GUARD has run for ``TRAIN_TIMEOUT`` cycles, or 65,536 for a value of 0,
 * a MAP word with a bad CRC ends in step PRBS or MAP (MAP_CRC),
 * a group has more pattern failures than spares (SPARE_FAIL),
 * a DOWN word is received in any step (FAR_DOWN).
@@ -1144,7 +1143,7 @@ outside an access phase is unspecified. An address with ``paddr[1:0]`` not zero 
      - TRAIN_TIMEOUT
      - RW
      - ``TRAIN_TIMEOUT``
-     - [15:0] cycles allowed per training step
+     - [15:0] cycles allowed per training step, 0 for 65,536
    * - 0x01C
      - TRAIN_ATTEMPTS
      - RW

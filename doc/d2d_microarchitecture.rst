@@ -288,6 +288,10 @@ back-off counter, ``been_active``, the arming count and the latched auto-repair 
 cycle, with the new map registers). Outside the ACTIVE
 state ``lc_tx_pat`` carries the word sender's bit on every lane, the pattern, or zeros.
 
+The step timer saturates at 65,535. Its next value, one bit wider, is compared with the step limit,
+which is ``rg_train_timeout`` or 65,536 for a register value of 0, so the limit is reached in the
+65,536th cycle of a step as well.
+
 Vote. The first stage counts the ones of each group's raw lanes (46 lanes into 6 bits) and registers
 the counts. The second adds the ``LANE_GROUPS`` counts, compares the sum with ``LANES -
 VOTE_DISSENT`` and ``VOTE_DISSENT``, and registers the bit and its valid flag.

@@ -303,8 +303,8 @@ Tests
        step REQ inside a TREQ word, and attempts that enter FAILED with BACKOFF_CYCLES 3000 or 0 or
        restart at REQ. Every failed attempt cuts its word within 4 cycles of the timeout, counted
        from the attempt's first TREQ bit, with exactly one cycle of lane ``i`` at ``i mod 2``,
-       followed by zeros for the back-off or at once by a TREQ. No cut follows once TRAIN_TIMEOUT is
-       0, and TRAIN_FAILS, ERR_STATUS and ERR_INFO are checked.
+       followed by zeros for the back-off or at once by a TREQ. No cut follows in the 200 cycles
+       after TRAIN_TIMEOUT is written 0, and TRAIN_FAILS, ERR_STATUS and ERR_INFO are checked.
    * - ``attempts_written``
      - B held in reset and A's attempts timing out after 40 cycles. TRAIN_ATTEMPTS lowered from 10
        to 2 after four failed attempts puts A into FAILED at the fifth, with ATTEMPTS 5, idle lanes
@@ -321,6 +321,11 @@ Tests
      - every READY word from A lost in the first attempt. A enters ACTIVE alone, receives no good
        frame and so has not been ACTIVE. B times out in READY and trains again with FRESH, and A
        joins without DOWN (link model, ``BEEN_ACTIVE_AT=0``).
+   * - ``ready_lost_timer_zero``
+     - as ``ready_lost``, with TRAIN_TIMEOUT 0 written at B in its first cycle and only B's router
+       sending, 0.3 flits per cycle from its first cycle. B's step READY ends after 65,536 cycles
+       (within 8, seen through STATUS), with one TRAIN_TIMEOUT, A joins on B's TREQs without DOWN,
+       and every flit arrives once and in order.
    * - ``treq_late``
      - four bring-ups. With A's first TREQ lost, B's last TREQs reach A in ACK and PRBS and are
        ignored, with no failed attempt (link model, ``TREQ_RESTARTS=0``). With B's pattern cut by

@@ -50,6 +50,7 @@ module bn_d2d_ctl (
   localparam [TIMER_W-1:0] TIMER_ONE = 1;
   localparam [TIMER_W-1:0] TIMER_GUARD_LAST = ACTIVE_GUARD - 1;
   localparam [TIMER_W-1:0] TIMER_MAX = {TIMER_W{1'b1}};
+  localparam [TIMER_W:0] TTO_ZERO_LIMIT = 1 << TTO_W;
   localparam [TTO_W-1:0] TTO_ONE = 1;
   localparam [BACKOFF_W-1:0] BACKOFF_ONE = 1;
   localparam [ATTEMPTS_W-1:0] ATTEMPTS_ZERO = {ATTEMPTS_W{1'b0}};
@@ -239,6 +240,7 @@ module bn_d2d_ctl (
   wire lc_timeout;
   wire lc_timer_reload;
   wire [TIMER_W:0] lc_timer_plus;
+  wire [TIMER_W:0] lc_timeout_limit;
   wire lc_attempt_last;
   wire [ATTEMPTS_W-1:0] lc_attempts_inc;
   wire lc_repair_trigger;
@@ -600,6 +602,12 @@ module bn_d2d_ctl (
   assign lc_timer_reload = (lc_state_next != lc_state_q) | (lc_step_next != lc_step_q) | lc_restart;
   assign lc_timer_plus = {1'b0, lc_timer_q} + 1'b1;
 
+  // A step limit of 0 stands for 2**TTO_W cycles, so that a word lost in a step that waits for the
+  // far end always ends the attempt. The timer saturates at TIMER_MAX, and lc_timer_plus then
+  // still reaches that limit.
+  assign lc_timeout_limit = (rg_train_timeout == {TTO_W{1'b0}}) ? TTO_ZERO_LIMIT :
+      {{(TIMER_W + 1 - TTO_W) {1'b0}}, rg_train_timeout};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lc_timeout_hit_q <= 1'b0;
@@ -608,8 +616,7 @@ module bn_d2d_ctl (
       lc_timeout_hit_q <= (rg_train_timeout == TTO_ONE);
       lc_backoff_hit_q <= (rg_backoff_cycles <= BACKOFF_ONE);
     end else begin
-      lc_timeout_hit_q <= (rg_train_timeout != {TTO_W{1'b0}}) &
-          (lc_timer_plus >= {{(TIMER_W + 1 - TTO_W) {1'b0}}, rg_train_timeout});
+      lc_timeout_hit_q <= (lc_timer_plus >= lc_timeout_limit);
       lc_backoff_hit_q <=
           (lc_timer_plus >= {{(TIMER_W + 1 - BACKOFF_W) {1'b0}}, rg_backoff_cycles});
     end

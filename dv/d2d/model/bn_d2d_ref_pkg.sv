@@ -27,6 +27,10 @@ package bn_d2d_ref_pkg;
 
   // training steps
   localparam int STEP_REQ = 0;
+  localparam int STEP_ACK = 1;
+  localparam int STEP_PRBS = 2;
+  localparam int STEP_MAP = 3;
+  localparam int STEP_READY = 4;
   localparam int STEP_GUARD = 5;
 
   // error kinds, bit positions of ERR_STATUS

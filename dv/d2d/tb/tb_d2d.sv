@@ -397,7 +397,8 @@ module tb_d2d #(
 
     case (test_name)
       "random_err", "d2_long", "throughput_err": cycle_budget = 400000;
-      "train_timeout", "train_map_crc", "train_spare_fail", "reset_a", "reset_b":
+      "train_timeout", "train_map_crc", "train_spare_fail", "reset_a", "reset_b",
+          "ready_lost_timer_zero":
       cycle_budget = 150000;
       default: cycle_budget = 100000;
     endcase
@@ -422,6 +423,7 @@ module tb_d2d #(
       "train_map_crc": test_train_map_crc();
       "train_spare_fail": test_train_spare_fail();
       "ready_lost": test_ready_lost();
+      "ready_lost_timer_zero": test_ready_lost_timer_zero();
       "repair_bringup": test_repair_bringup();
       "repair_service": test_repair_service();
       "repair_counter": test_repair_counter();

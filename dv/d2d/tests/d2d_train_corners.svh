@@ -1,7 +1,3 @@
-localparam int STEP_ACK = 1;
-localparam int STEP_PRBS = 2;
-localparam int STEP_MAP = 3;
-localparam int STEP_READY = 4;
 localparam int SHORT_WORD_BITS = 32;
 
 // steps that STATUS showed, in order, while an end trained, and the most failed attempts seen

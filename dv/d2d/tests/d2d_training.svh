@@ -293,3 +293,59 @@ task automatic test_ready_lost();  /*verilator no_inline_task*/
   add_random(SIDE_B, 200, 30);
   finish_traffic(quiet_link(), "ready_lost", 0, 1 << ERR_TRAIN_TIMEOUT);
 endtask
+
+// As ready_lost, with TRAIN_TIMEOUT 0 written at B in its first cycle and only B's router sending,
+// 0.3 flits per cycle from its first cycle. B's step READY ends after 65,536 cycles, the limit
+// that 0 stands for, B trains again with FRESH, and A, armed by B's READY words, joins it without
+// DOWN. Every flit of B arrives once and in order.
+task automatic test_ready_lost_timer_zero();  /*verilator no_inline_task*/
+  string what = "ready_lost_timer_zero";
+  int limit = 1 << 16;
+  int state;
+  int step;
+  int waited = 0;
+  longint ready_edge;
+  expect_t e = quiet_link();
+
+  bond.kill_words(0, WORD_READY, 1000);
+  power_on_reset();
+  wait_start(SIDE_B);
+  start_traffic(SIDE_B, 70);
+  set_timer(SIDE_B, T_TRAIN_TIMEOUT, 0);
+
+  // B's step READY, then A alone in ACTIVE with every READY word of A corrupted
+  step = STEP_REQ;
+  while (step != STEP_READY && waited < 3000) begin
+    read_state(SIDE_B, state, step);
+    waited = int'(cycle - e2_edge[SIDE_B]);
+  end
+  ready_edge = cycle;
+  check_value({what, ": B in step READY"}, step, STEP_READY);
+  while (link_up[SIDE_A] !== 1'b1 && waited < 3000) begin
+    @(posedge clk);
+    waited = int'(cycle - e2_edge[SIDE_B]);
+  end
+  bond.cancel_kills(0);
+  check(link_up[SIDE_A] === 1'b1 && link_up[SIDE_B] === 1'b0, {what, ": A alone in ACTIVE"});
+  $display("%s: A sent %0d READY words, all corrupted", what, bond.words_seen(0, WORD_READY));
+
+  // B leaves step READY by its timeout
+  while (state == STATE_TRAIN && step == STEP_READY && cycle - ready_edge < limit + 2000) begin
+    read_state(SIDE_B, state, step);
+  end
+  check(state != STATE_TRAIN || step != STEP_READY, $sformatf(
+        "%s: B still in step READY %0d cycles after entering it", what, cycle - ready_edge));
+  check_range({what, ": cycles of B in step READY, seen through STATUS"}, cycle - ready_edge,
+              limit - 8, limit + 8);
+
+  e.crc_exact = 1'b0;
+  e.retrains[SIDE_A] = 1;
+  e.train_fails_min[SIDE_B] = 1;
+  e.train_fails_max[SIDE_B] = 1;
+  bring_up({what, ": both ends again"}, 4000);
+  check_value({what, ": st_link_down at A"}, link_down[SIDE_A], 0);
+  check(bond.words_seen(0, WORD_DOWN) == 0 && bond.words_seen(1, WORD_DOWN) == 0, {
+        what, ": no DOWN word"});
+  wait_cycles(2000);
+  finish_traffic(e, what, 0, 1 << ERR_TRAIN_TIMEOUT);
+endtask

@@ -108,6 +108,7 @@ module bn_d2d_ctl_chk (
   logic new_step;
   logic state_changed;
   int step_cycles;
+  int timeout_cycles;
   int active_cycles;
   int raw_ones;
   logic pat_uniform;
@@ -117,6 +118,7 @@ module bn_d2d_ctl_chk (
   assign state_changed = seen && lc_state != state_q;
   assign new_step = state_changed || (seen && lc_step != step_q) || lc_ev_train_fail;
   assign step_cycles = new_step ? 1 : step_count_q + 1;
+  assign timeout_cycles = (timeout_q == '0) ? (1 << TTO_W) : int'(timeout_q);
   assign active_cycles = (lc_state != LS_ACTIVE) ? 0 : (state_changed ? 1 : active_count_q + 1);
   assign raw_ones = $countones(raw_d2_q);
   assign pat_uniform = (lc_tx_pat == '0) || (lc_tx_pat == '1);
@@ -337,11 +339,12 @@ module bn_d2d_ctl_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lc_ev_train_fail |-> lc_break)
   else $error("bn_d2d_ctl_chk: failed attempt without a break cycle");
 
-  // step timer and back-off, against the limits of the previous cycle
+  // step timer (a limit of 0 standing for 2**TTO_W cycles) and back-off, against the limits of the
+  // previous cycle
   a_step_timeout :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      seen && lc_state == LS_TRAIN && timeout_q != 0 && step_cycles >= int'(timeout_q) |=> new_step)
-  else $error("bn_d2d_ctl_chk: step %0d held past %0d cycles", step_q, timeout_q);
+      seen && lc_state == LS_TRAIN && step_cycles >= timeout_cycles |=> new_step)
+  else $error("bn_d2d_ctl_chk: step %0d held past %0d cycles", step_q, timeout_cycles);
 
   a_backoff_end :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
