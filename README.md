@@ -232,12 +232,12 @@ testbench's bond model at the default size (184 lanes in four groups of two spar
 | throughput at one corrupted frame in 1,000 | at least 0.95 flits per cycle | 0.988 and 0.987 | `make test` (`d2d/throughput_err`) |
 | recovery after one corrupted frame | in-order delivery within 16 cycles of its arrival | 10 cycles | `make test` (`d2d/recovery`) |
 | traffic after a retrain trigger | within 1,000 cycles, nothing lost, duplicated or reordered | 594 cycles, every flit once and in order | `make test` (`d2d/retrain_time`) |
-| standalone, link and unit tests | all pass | 59 of 59 standalone runs, 9 of 9 link runs (two `bn_router` instances joined on their Z ports) and 6 unit testbenches pass | `make test` |
+| standalone, link and unit tests | all pass | 60 of 60 standalone runs, 9 of 9 link runs (two `bn_router` instances joined on their Z ports) and 6 unit testbenches pass | `make test` |
 | deliberate one-line test bugs M63 to M98 (30 rows; M67, M68, M71, M72, M85 and M88 left the table, see below) | every one caught, proved equivalent or waived (at most two) | 27 caught, 2 proved equivalent (M74, M89), 1 waived (M76, reason in `dv/mutants/waived.txt`); all 30 run in CI | `make mutants` |
-| adapter at 2.777 ns, ASAP7 slow corner | no negative slack | +220.1 ps (+51 ps by the synthesis's layout estimate), 38,504 cells with 7 macros, 6,685 µm² | `make synth-d2d` |
-| layout of the whole adapter with its 7 RAM macros | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 40,785 cells, 52.7% utilization, WC setup +866.0 ps and hold +40.2 ps, BC setup +988.8 ps and hold +9.6 ps, 0 DRC violations, 0 unrouted nets, 74 s | `make pnr` (`pnr-d2d`) |
-| layout of the adapter with its units kept as modules | as above | passes: 42,692 cells, 52.7% utilization, WC setup +897.3 ps and hold +22.8 ps, BC setup +1,016.1 ps and hold +16.7 ps, 0 DRC violations, 0 unrouted nets, 95 s | `make pnr-d2d_units` |
-| equivalence of the routed adapter with its RTL, macros at their pins | proved | the whole synthesized and flat routed netlists proved equal (14 s and 16 s, control rule off), and the layout that keeps the units as modules proved unit by unit: each of the 7 units (within 3 s) and the top's wiring with the units as boxes (under 1 s) | `make eq-d2d`, `make eq-routed-d2d`, `make eq-routed-d2d-units` |
+| adapter at 2.777 ns, ASAP7 slow corner | no negative slack | +174.5 ps (+45 ps by the synthesis's layout estimate), 38,587 cells with 7 macros, 6,691 µm² | `make synth-d2d` |
+| layout of the whole adapter with its 7 RAM macros | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 40,672 cells, 52.7% utilization, WC setup +907.8 ps and hold +22.5 ps, BC setup +1,006.0 ps and hold +15.8 ps, 0 DRC violations, 0 unrouted nets, 108 s | `make pnr` (`pnr-d2d`) |
+| layout of the adapter with its units kept as modules | as above | passes: 42,757 cells, 52.7% utilization, WC setup +864.2 ps and hold +47.0 ps, BC setup +988.7 ps and hold +17.1 ps, 0 DRC violations, 0 unrouted nets, 110 s | `make pnr-d2d_units` |
+| equivalence of the routed adapter with its RTL, macros at their pins | proved | the whole synthesized and flat routed netlists proved equal (25 s and 30 s, control rule off), and the layout that keeps the units as modules proved unit by unit: each of the 7 units (within 4 s) and the top's wiring with the units as boxes (1 s) | `make eq-d2d`, `make eq-routed-d2d`, `make eq-routed-d2d-units` |
 | proofs at the small size (8-bit flits, 4-entry replay buffer, 8-entry TX queue) | pass, bounded proofs with their depth | unbounded: exactly-once in-order delivery across corrupting channels, the acknowledgment window and one-port replay buffer, the TX queue's order, bound and credit counts, the frame CRC against up to three flipped bits; bounded: credit conservation across the pair and DOWN after a one-end reset at 16 cycles, delivery within 21 cycles once errors stop at 38; the reach job fails where it must and every cover state is reached (13 jobs, 235 s) | `make formal` |
 | longer proofs at the same size | as above | pass: CRC bursts of up to 16 bits (96 s), the delivery bound at 44 cycles (492 s), the pair's credits with flits both ways and the one-end reset at 20 cycles (549 s and 266 s), two jobs side by side | `make formal-d2d` |
 | line and branch coverage of `rtl/d2d` | at least 90%, and every cover point of the adapter's plan | 98.2% of line points (480 of 489) and 97.6% of branch points (730 of 748), no exclusion beyond the elaboration-only functions; 127 of 127 cover points of the plan and the bound checkers | `make coverage` |
