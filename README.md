@@ -182,7 +182,7 @@ their minimum port delays.
 | proofs on one router | pass | allocator and router flow unbounded, router banks at depth 9, branch marks at depth 8 | `make formal` |
 | proofs on the 2x2x2 mesh | pass | multicast delivery passes at depth 24 (379 s) and with up to four receive stalls at depth 28 (523 s); the drain proof passes at depth 44, the first four cycles in which a switch can happen (439 s), and at depth 68, two sweeps further (338 s); the four reach jobs fail where they must; `noc_drain_deep` is undecided (see known issues) | `make formal-mesh` |
 | line and branch coverage of `rtl/` outside `rtl/home` and `rtl/d2d` | at least 90% | 98.9% of line points (3,106 of 3,141) and 99.9% of branch points (4,293 of 4,296), each parameter set counted, at 2x2x2; 51 of 51 cover points. The shared RAM wrapper's 32-deep branch, which the adapter uses, adds 8 line points here (3,098 of 3,133 before) | `make coverage` |
-| CI run | an aim of 30 minutes | 1,713 s with 3 job slots and 2 for coverage, on a clean clone of the current RTL with an empty HOME, on an idle machine of 8 cores and 24 GB, with at least 4.9 GB of memory free throughout and 1.4 GB of build folders (1,479 s for release 1.1 and 1,165 s for release 1.0) | `.ci/run` |
+| CI run | an aim of 30 minutes | 2,925 s with 3 job slots and 2 for coverage, on a clean clone of the current RTL with an empty HOME, on an otherwise idle machine of 8 cores and 24 GB, with 1.4 GB of build folders: over the aim in this run, in which every target took 1.6 to 1.9 times as long as in the run on the RTL before the last adapter change (1,713 s on the same kind of machine, with at least 4.9 GB of memory free throughout); 1,479 s for release 1.1 and 1,165 s for release 1.0 | `.ci/run` |
 | interior router at 2.777 ns, ASAP7 slow corner | no negative slack | +341.7 ps, 120,215 cells, 17,770 µm², checked by the target | `make synth-router` |
 | 4x4x4 mesh at 2.777 ns, slow corner | no negative slack | +6.3 ps worst (router of tile 26); every NI +35.8 ps or more, controller +1,112.6 ps, top +473.0 ps; 7,126,534 cells, 1,044,500 µm²; 1,096 s, the same figures as before the minimum port delays were paired | `make synth` |
 | layout of the interior router (node 21) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: 131,718 cells, 52.9% utilization, WC setup +984.0 ps and hold +26.7 ps, BC setup +1,503.4 ps and hold +18.8 ps, 0 DRC violations, 0 unrouted nets, 142 s | `make pnr` |
@@ -240,7 +240,7 @@ testbench's bond model at the default size (184 lanes in four groups of two spar
 | equivalence of the routed adapter with its RTL, macros at their pins | proved | the whole synthesized and flat routed netlists proved equal (25 s and 30 s, control rule off), and the layout that keeps the units as modules proved unit by unit: each of the 7 units (within 4 s) and the top's wiring with the units as boxes (1 s) | `make eq-d2d`, `make eq-routed-d2d`, `make eq-routed-d2d-units` |
 | proofs at the small size (8-bit flits, 4-entry replay buffer, 8-entry TX queue) | pass, bounded proofs with their depth | unbounded: exactly-once in-order delivery across corrupting channels, the acknowledgment window and one-port replay buffer, the TX queue's order, bound and credit counts, the frame CRC against up to three flipped bits; bounded: credit conservation across the pair and DOWN after a one-end reset at 16 cycles, delivery within 21 cycles once errors stop at 38; the reach job fails where it must and every cover state is reached (13 jobs, 235 s) | `make formal` |
 | longer proofs at the same size | as above | pass: CRC bursts of up to 16 bits (96 s), the delivery bound at 44 cycles (492 s), the pair's credits with flits both ways and the one-end reset at 20 cycles (549 s and 266 s), two jobs side by side | `make formal-d2d` |
-| line and branch coverage of `rtl/d2d` | at least 90%, and every cover point of the adapter's plan | 98.2% of line points (480 of 489) and 97.6% of branch points (730 of 748), no exclusion beyond the elaboration-only functions; 127 of 127 cover points of the plan and the bound checkers | `make coverage` |
+| line and branch coverage of `rtl/d2d` | at least 90%, and every cover point of the adapter's plan | 98.2% of line points (480 of 489) and 97.3% of branch points (734 of 754), no exclusion beyond the elaboration-only functions; 127 of 127 cover points of the plan and the bound checkers | `make coverage` |
 | link message and replay pointer models | no error | both pass: link messages in 664,496, 421,760, 314,605 and 1,261,635 states (training, sequence wrap, two frames in flight, resets), pointers in 512,590, 313,097 and 1,482,116 states; the variants with the earlier training rules, a holdoff of 6 or 8 cycles or a replay timeout of 7 fail as they must, the last only on its check that the timer never expires before the first error (827,942 states without that check) | `make model` |
 | synthesized adapter netlist from X | passes one standalone test, control outputs known after reset | passes `gate_mix` (traffic both ways, one corrupted frame replayed, one retrain that maps out a degrading lane; 111 checks) four-state from X, and every control output is known from the cycle after reset release | `make gate-d2d` |
 
